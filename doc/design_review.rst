@@ -1,0 +1,180 @@
+..
+   ==========================================================================
+   design_review.rst
+   Faults found in the plan and their fixes
+   ==========================================================================
+
+================================
+Nylon-LDPC Design Review
+================================
+
+1. Method
+=========
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. They worked concrete cases
+through it (operations that meet on the same state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. Each fault below was
+shown with a failing case, and the plan was fixed before the RTL was written.
+A later reading of the plan and the requirements added the cases of section
+3.
+
+2. Findings on the plan
+=======================
+
+The findings are given in the table below. Tests are top-level tests of
+``make test`` unless another target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A job converges at layer 15. The reads of the next layers have already
+       set their scoreboard bits and are squashed, so the bits stay set and
+       the next codeword hangs on its first read of such a column. The same
+       holds after LIMIT, abort and parity stops, and for a write with every
+       lane masked.
+     - high
+     - A scoreboard bit clears when its write slot retires, whether written,
+       masked or squashed. After a stop the core drains and flushes the
+       scoreboard, Q FIFO and records in one cycle before the hand-over, and
+       no write of layer l + 1 commits before the verdict of layer l.
+     - ``stop_positions`` (default and ``hazard`` codes, both banks);
+       scoreboard-empty assertion in ``nyl_core_checker``
+   * - 2
+     - Frames matched to jobs by position. Job 3's frame never comes, so job 3
+       takes frame 4, job 4 takes frame 5 and the last job waits forever.
+     - high
+     - Frames are matched by tag. A frame for a later job completes the jobs
+       ahead of it with INPUT_ERROR. A frame that matches no waiting job is
+       discarded. An aborted QUEUED job completes without a frame.
+       ``s_axis_tready`` is low while no job waits.
+     - ``framing``
+   * - 3
+     - Early decision gates sign writes per lane, but a layer's messages count
+       as valid once the layer is written. A lane frozen before a layer's
+       first visit is never written in this codeword and is later read from
+       reset (false parity error) or from an earlier codeword.
+     - high
+     - On the first visit of each layer in a codeword every sign lane is
+       written. Gating applies after that.
+     - Early-decision builds of ``accept_*`` after reset and after other
+       codewords; no parity error without an injected fault (testbench
+       check on every run)
+   * - 4
+     - Convergence tested on the parity of Q signs, with no old posterior
+       sign in the write pass. With P = +3 and Rold = +10, Q = -7: the Q
+       parity is zero but the hard-decision check fails, the bit flips, and
+       R clean layers end the job with a nonzero syndrome.
+     - high
+     - A separate check parity from the signs of P as read. The Q FIFO lane
+       carries the sign of P as read, and a flip compares it with the sign of
+       Pnew.
+     - Success invariant on every job (independent syndrome and CRC of the
+       output); ``accept_*``
+   * - 5
+     - An abort arrives after the TLAST beat of a job is presented but not
+       accepted. The beat cannot change, so the block either sends an extra
+       frame or completes ABORTED after streaming a pass flag.
+     - medium
+     - Once the TLAST beat is presented the abort is too late. The job
+       completes with its decode status and ``LATE_ABORT`` is set.
+     - ``abort`` (abort on a presented TLAST beat under backpressure, and
+       with a full completion queue)
+   * - 6
+     - ``nyl_out`` finds a parity error in word 60 after beats 0 to 59 were
+       accepted, and has no way to close the frame.
+     - medium
+     - Parity is checked before a beat is presented. The corrupted beat goes
+       out as the TLAST beat with zero data and the pass flag clear. The same
+       early close serves an abort in OUTPUT.
+     - ``abort`` (abort during output backpressure); fault injection in the
+       bank during output is planned with the parity tests
+   * - 7
+     - Slot-use budget spent twice. 1,650 useful slots at 85% is 1,941
+       cycles, and fill, drain and squashed lookahead push measured use to 81
+       to 83%.
+     - medium
+     - Slot use is useful circulants over the cycles the core holds a
+       codeword. The default code is ordered for at least 90% in steady
+       state.
+     - ``throughput``
+   * - 8
+     - The Q FIFO and code table copy A, each read and written in one cycle,
+       fell on one-port memories, halving the issue rate or stalling APB.
+     - medium
+     - Every memory read and written in the same cycle uses the 1R1W wrapper
+       (fakeregfile macros). Only the magnitude memory is one-port.
+     - RAM wrapper port assertions; macro list of ``make synth``
+   * - 9
+     - Fail-fast bound. The measured iteration time includes read-after-write
+       stalls, and timing from the last input beat adds the syndrome walk.
+       Both exceed the 300-cycle margin.
+     - medium
+     - Each code has a fixed iteration length (E plus its static stalls),
+       reported by the code design tool. The bound runs from the cycle the
+       core takes the codeword to the visible completion record.
+     - Fail-fast test for LIMIT and STALL at several limits (planned with the
+       stall-detection work); iteration length checked by the scheduler unit
+       test
+
+The reviewers also checked and found sound: a clean codeword behind a slow
+one neither deadlocks nor reorders, bank turnaround (about 816 cycles) stays
+under the decode time at two or more iterations, the Q FIFO peak occupancy
+(about 50 of 80 entries), and the CI and layout budgets.
+
+3. Later cases
+==============
+
+The cases below came from a second reading of the plan and the
+requirements. They are handled in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 10
+     - A QUEUED job with tag 5 is aborted, so tag 5 is free and is reused for
+       another page. The first page's frame then arrives, matches the new job
+       by tag and decodes cleanly, so the new job reports SUCCESS with the
+       wrong page. The same happens after a frame-missing INPUT_ERROR.
+     - high
+     - A tag whose job ended before its frame began is fenced. A submit of a
+       fenced tag is refused until a frame with that tag is discarded or
+       firmware writes ``TAG_RELEASE``. A frame with a fenced tag is accepted
+       and discarded even when no job waits.
+     - ``framing`` (stale frame after abort and after frame-missing, refused
+       resubmit, release)
+   * - 11
+     - A bit frozen wrongly is released at a layer whose message was stored
+       but never added to its posterior. The next visit subtracts that
+       message, and on frozen visits an old sign is combined with a new
+       magnitude, so the posterior drifts for good.
+     - high
+     - An applied bit per edge and lane beside the sign. A visit that does
+       not update the posterior clears it, and a cleared bit makes the old
+       message zero until a message is next added.
+     - Specified in the algorithm specification, section 4, and in the
+       reference model. Early-decision tests are planned with ``nyl_edec``
+   * - 12
+     - A parity upset in code table copy A turns an entry of a layer into a
+       column the same layer already read. The read waits on its own
+       scoreboard bit, the layer boundary is never reached, and neither the
+       parity stop nor an abort can end the job.
+     - high
+     - A read never waits on a scoreboard bit set by its own layer. After a
+       copy A parity error the rest of the layer issues as void operations
+       that neither wait nor set the scoreboard, so the boundary is reached.
+     - Scheduler unit test with a repeated column in a row; top-level copy A
+       fault injection planned with the parity tests

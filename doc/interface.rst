@@ -1,0 +1,508 @@
+..
+   ==========================================================================
+   interface.rst
+   Ports, registers, streams and ordering rules
+   ==========================================================================
+
+=====================================
+Nylon-LDPC Interface Specification
+=====================================
+
+1. Overview
+===========
+
+Nylon-LDPC decodes quasi-cyclic LDPC codewords read from NAND flash. Firmware
+loads up to four codes into the block, stages a job descriptor in registers and
+submits it with a tag. The channel controller sends the job's sense planes on
+the input stream, tagged with the same value. The block decodes the codeword
+with layered offset min-sum, streams the information bits on the output
+stream, and pushes a completion record that firmware pops from the completion
+queue. Jobs complete exactly once and in submission order.
+
+The block has one clock (``clk``, 384 MHz nominal) and one active-low
+asynchronous reset (``rst_n``). The circulant size Z is the top-level
+parameter ``Lanes`` (256 by default). The code limits are 20 block rows, 152
+block columns, 40 nonzeros per block row, 800 nonzeros per code and four
+codes held at once.
+
+2. Ports
+========
+
+The ports of ``nyl_top`` are listed in the table below. All ports are
+synchronous to ``clk``.
+
+=====================  =====  ===========  ==============================================
+Port                   Dir    Width        Description
+=====================  =====  ===========  ==============================================
+``clk``                in     1            Clock
+``rst_n``              in     1            Asynchronous reset, active low
+``psel``               in     1            APB4 select
+``penable``            in     1            APB4 enable
+``pwrite``             in     1            APB4 write
+``paddr``              in     12           APB4 byte address
+``pwdata``             in     32           APB4 write data
+``pstrb``              in     4            APB4 write strobes
+``pprot``              in     3            APB4 protection (ignored)
+``prdata``             out    32           APB4 read data
+``pready``             out    1            APB4 ready
+``pslverr``            out    1            APB4 error
+``s_axis_tvalid``      in     1            Input stream valid
+``s_axis_tready``      out    1            Input stream ready
+``s_axis_tdata``       in     Lanes        One sense plane of one block column
+``s_axis_tlast``       in     1            Last beat of a frame
+``s_axis_tid``         in     8            Job tag, sampled on the first beat
+``m_axis_tvalid``      out    1            Output stream valid
+``m_axis_tready``      in     1            Output stream ready
+``m_axis_tdata``       out    Lanes        Hard decisions of one information column
+``m_axis_tlast``       out    1            Last beat of a frame
+``m_axis_tid``         out    8            Job tag
+``m_axis_tuser``       out    1            Pass flag, valid on the TLAST beat, zero on others
+``irq``                out    1            Interrupt, level, active high
+=====================  =====  ===========  ==============================================
+
+The build options are top-level parameters. ``Lanes`` must be a power of two
+from 32 to 256. ``EarlyDecision`` and ``SoftInput`` include or remove the
+early-decision logic and the two- and three-plane input path. The default
+build has ``Lanes`` = 256 with both options included.
+
+3. Reset
+========
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the logic leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. The block has one clock domain, so this reset is the
+reset of the whole block.
+
+Reset empties the job queue and the completion queue, frees both posterior
+banks, clears every sticky error bit, the interrupt enables, the performance
+counters, the staged job descriptor, the tag fences and the valid bit of every
+code slot. The contents of the code table memories are not reset, so firmware
+must reload a code and set its valid bit before it submits a job. Jobs that
+were outstanding when reset was asserted never complete.
+
+While the logic is in reset, and until its synchronized reset is released:
+
+* ``pready`` is low, so an APB transfer started in the first cycles after
+  ``rst_n`` rises is held in its access phase until the block is out of reset,
+  and then completes normally;
+* ``s_axis_tready`` is low, so no input beat is accepted;
+* ``m_axis_tvalid`` and ``irq`` are low.
+
+A frame that was partly sent when reset was asserted must be sent again from
+its first beat by the channel controller.
+
+4. Register map
+===============
+
+Registers are 32 bits wide at word-aligned byte offsets. A write must have all
+four strobes set. The access types used below are RO (read only), RW (read and
+write), WO (write only, reads return zero), W1C (write one to clear) and WA
+(write action, the written data selects the action).
+
+The register map is given in the table below.
+
+=========  ===================  ======  ===================================================
+Offset     Name                 Access  Description
+=========  ===================  ======  ===================================================
+0x000      ``ID``               RO      0x4E594C01
+0x004      ``CAPABILITY``       RO      Build options and circulant size
+0x008      ``LIMITS``           RO      Code and queue limits
+0x010      ``JOB_CFG``          RW      Staged job fields
+0x014      ``JOB_LLR0``         RW      LLR table entries 0 to 3
+0x018      ``JOB_LLR1``         RW      LLR table entries 4 to 7
+0x01C      ``JOB_THR``          RW      Early-decision threshold table
+0x020      ``SUBMIT``           WA      Submit the staged job with a tag
+0x024      ``QUEUE_STATUS``     RO      Queue occupancy
+0x028      ``ABORT``            WA      Abort one job or all jobs
+0x02C      ``TAG_RELEASE``      WA      Release a fenced tag
+0x030      ``CPL_HEAD0``        RO      Completion queue head, first word
+0x034      ``CPL_HEAD1``        RO      Completion queue head, second word
+0x038      ``CPL_POP``          WA      Pop the completion queue head
+0x040      ``IRQ_STATUS``       RO      Interrupt causes
+0x044      ``IRQ_ENABLE``       RW      Interrupt enables
+0x048      ``ERR_STATUS``       W1C     Sticky error bits
+0x050      ``CT_ADDR``          RW      Code table window address
+0x054      ``CT_DATA``          WO      Code table window data
+0x080      ``CODE_CFG(n)``      RW      Code slot n header, at 0x080 + 0x20 * n
+0x084      ``CODE_DEG(n, w)``   RW      Row degrees, at 0x084 + 0x20 * n + 4 * w, w = 0 to 3
+0x100      ``PERF_CTRL``        WA      Performance counter control
+0x104      ``PERF_BUSY``        RO      Cycles the core holds a codeword
+0x108      ``PERF_USEFUL``      RO      Useful circulants issued
+0x10C      ``PERF_STALL``       RO      Read-after-write stall cycles
+0x110      ``PERF_POST_WR``     RO      Posterior lane writes by the core
+0x114      ``PERF_SIGN_WR``     RO      Sign lane writes
+0x118      ``PERF_MAG_WR``      RO      Magnitude record lane writes
+0x11C      ``PERF_JOBS``        RO      Completion records pushed
+=========  ===================  ======  ===================================================
+
+A read of an unmapped offset, a write to an RO register or an unmapped
+offset, and a write with a strobe clear all complete with ``pslverr`` set and
+set ``ERR_STATUS.BAD_ACCESS``. They change nothing else. ``pprot`` is
+ignored.
+
+4.1 Identification and limits
+-----------------------------
+
+The read-only identification fields are given in the table below.
+
+============  =======  =========================================================
+Register      Bits     Field
+============  =======  =========================================================
+CAPABILITY    8:0      Circulant size Z (``Lanes``)
+CAPABILITY    16       Early decision built
+CAPABILITY    17       Soft input built
+LIMITS        4:0      Maximum block rows (20)
+LIMITS        15:8     Maximum block columns (152)
+LIMITS        21:16    Maximum nonzeros per block row (40)
+LIMITS        28:24    Job queue depth (16)
+============  =======  =========================================================
+
+4.2 Job staging and submission
+------------------------------
+
+The staged job fields are given in the table below. They keep their values
+after a submit, so firmware only rewrites the fields that change.
+
+========  =======  ================  =================================================
+Register  Bits     Field             Meaning
+========  =======  ================  =================================================
+JOB_CFG   1:0      ``code``          Code slot
+JOB_CFG   3:2      ``planes``        Sense planes per bit, 1 to 3
+JOB_CFG   6:4      ``offset``        Min-sum offset, 0 to 7
+JOB_CFG   7        ``ed_enable``     Early decision on
+JOB_CFG   15:8     ``limit``         Iteration limit, 0 to 255
+JOB_CFG   19:16    ``stall_window``  Stall window in iterations, 0 disables
+JOB_LLR0  8k+7:8k  ``llr[k]``        LLR table entry k, k = 0 to 3, two's complement
+JOB_LLR1  8k+7:8k  ``llr[k+4]``      LLR table entry k + 4
+JOB_THR   8k+6:8k  ``threshold[k]``  Early-decision threshold of iteration k, 0 to 127
+========  =======  ================  =================================================
+
+A write of a tag to ``SUBMIT`` bits 7:0 submits the staged descriptor with
+that tag. The submit is refused with ``pslverr`` when any of the conditions in
+the table below holds. A refused job is not queued, and the sticky bit of the
+first condition in table order is set.
+
+=====================================================  ==========================
+Condition                                              Sticky bit
+=====================================================  ==========================
+16 jobs are outstanding                                ``SUBMIT_FULL``
+The tag belongs to an outstanding job                  ``SUBMIT_TAG``
+The code slot is not valid                             ``SUBMIT_CODE``
+``planes`` is 0, or above 1 without soft input,        ``SUBMIT_FEATURE``
+or ``ed_enable`` is set without early decision
+The tag is fenced (section 6.3)                        ``SUBMIT_FENCED``
+=====================================================  ==========================
+
+A job is outstanding from its accepted submit until its completion record is
+pushed into the completion queue.
+
+``QUEUE_STATUS`` holds the number of outstanding jobs in bits 4:0, the number
+of completion records waiting in bits 12:8, job queue full in bit 16 and
+completion queue empty in bit 17.
+
+4.3 Completion queue
+--------------------
+
+The completion queue holds 16 records in completion order. ``CPL_HEAD0`` and
+``CPL_HEAD1`` show the oldest record, with the fields in the table below.
+
+=========  =======  ===============  ==========================================
+Register   Bits     Field            Meaning
+=========  =======  ===============  ==========================================
+CPL_HEAD0  7:0      ``tag``          Job tag
+CPL_HEAD0  10:8     ``status``       Status code (section 7)
+CPL_HEAD0  14:12    ``memory``       Failing memory for PARITY_ERROR, else 0
+CPL_HEAD0  23:16    ``iterations``   Iterations used
+CPL_HEAD0  31       ``valid``        The queue is not empty
+CPL_HEAD1  12:0     ``unsat``        Final unsatisfied-check count
+=========  =======  ===============  ==========================================
+
+When the queue is empty both registers read zero. Any write to ``CPL_POP``
+removes the head. A pop of an empty queue is refused with ``pslverr``, sets
+``ERR_STATUS.POP_EMPTY`` and changes nothing else. A completion that arrives
+in the same cycle as a pop is queued behind the remaining records, so a pop
+never removes a record that firmware has not seen at the head.
+
+When the completion queue is full, the next completion waits in ``nyl_out``
+and the pipeline stalls behind it. Nothing is lost.
+
+4.4 Abort and tag release
+-------------------------
+
+A write to ``ABORT`` with bit 8 clear aborts the outstanding job whose tag is
+in bits 7:0. With bit 8 set it aborts every outstanding job and bits 7:0 are
+ignored. An abort that names no outstanding job (or, with bit 8 set, finds no
+job outstanding) sets ``ERR_STATUS.ABORT_MISS``. Aborting a job that is
+already aborted has no further effect. The outcome depends on the job's state
+as described in section 6.4.
+
+A write to ``TAG_RELEASE`` clears the fence of the tag in bits 7:0. Releasing
+a tag that is not fenced has no effect.
+
+4.5 Interrupt and errors
+------------------------
+
+``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. The interrupt causes are
+given in the table below.
+
+====  ================  ======================================================
+Bit   Cause             Set while
+====  ================  ======================================================
+0     ``CPL_READY``     The completion queue is not empty
+1     ``ERROR``         Any ``ERR_STATUS`` bit is set
+====  ================  ======================================================
+
+The sticky error bits of ``ERR_STATUS`` are given in the table below. A bit
+is cleared by writing one to it. A clear and a new event in the same cycle
+leave the bit set.
+
+====  =================  ========================================================
+Bit   Name               Set when
+====  =================  ========================================================
+0     ``SUBMIT_FULL``    A submit found 16 jobs outstanding
+1     ``SUBMIT_TAG``     A submit named an outstanding tag
+2     ``SUBMIT_CODE``    A submit named a code slot that is not valid
+3     ``SUBMIT_FEATURE`` A submit asked for a plane count or option not built
+4     ``SUBMIT_FENCED``  A submit named a fenced tag
+5     ``CODE_LOCKED``    A code write was refused because of the slot state
+6     ``CODE_HEADER``    A valid bit was set on a header out of range
+7     ``BAD_ACCESS``     Unmapped offset, RO write or partial strobe
+8     ``UNKNOWN_FRAME``  An input frame matched no waiting job and was dropped
+9     ``ABORT_MISS``     An abort named no outstanding job
+10    ``LATE_ABORT``     An abort arrived after the job's TLAST beat was presented
+11    ``POP_EMPTY``      A pop found the completion queue empty
+====  =================  ========================================================
+
+4.6 Code slots
+--------------
+
+A code is held in a slot as a header and a table of nonzero circulants. The
+header fields are given in the table below.
+
+===============  =======  ===========  ===============================================
+Register         Bits     Field        Meaning
+===============  =======  ===========  ===============================================
+CODE_CFG(n)      4:0      ``rows``     Block rows, 4 to 20
+CODE_CFG(n)      15:8     ``cols``     Block columns, rows + 1 to 152
+CODE_CFG(n)      31       ``valid``    The slot can be used by jobs
+CODE_DEG(n, w)   6k+5:6k  ``degree``   Degree of block row 5w + k, k = 0 to 4, 4 to 40
+===============  =======  ===========  ===============================================
+
+The table holds the nonzeros of the code in processing order, layer by layer.
+Layer l takes the ``degree[l]`` entries that follow those of layers 0 to l-1,
+so the code has as many entries as the sum of its row degrees. An entry
+holds the block column in bits 7:0 and the shift in bits 15:8. A shift s
+places the circulant whose row i has its one in column (i + s) mod Z.
+Information block columns come first. The last ``rows`` block columns are
+parity columns.
+
+``CT_ADDR`` holds the entry index in bits 9:0 and the code slot in bits
+17:16. A write to ``CT_DATA`` writes the entry at ``CT_ADDR`` into both
+copies of the code table and then increments the entry index.
+
+A write to ``CT_DATA`` or ``CODE_DEG`` is accepted only while the slot's
+valid bit is clear, and an entry index of 800 or more is refused. A write to
+``CODE_CFG`` is refused while any outstanding job uses the slot, whatever the
+data. A write to ``CODE_CFG`` that sets the valid bit is refused when ``rows``
+or ``cols`` is out of range or any of the first ``rows`` degrees is out of
+range. Each refusal completes with ``pslverr``, sets ``CODE_LOCKED`` or
+``CODE_HEADER`` and changes nothing. Writes to a slot that no outstanding job
+uses take effect while other codes decode, and never disturb them.
+
+Firmware must place at most one nonzero at each (block row, block column),
+keep columns below ``cols`` and keep shifts below Z. A table that breaks these
+rules can decode wrongly but never hangs the block.
+
+4.7 Performance counters
+------------------------
+
+The counters are 32 bits wide and wrap. A write with bit 0 set to
+``PERF_CTRL`` clears all of them. ``PERF_BUSY`` counts the cycles in which the
+core holds a codeword, from the cycle it takes the bank to the cycle it hands
+the bank on. ``PERF_USEFUL`` counts circulant reads that belong to a layer
+whose writes commit. ``PERF_STALL`` counts cycles in which a read was ready but
+held by a read-after-write hazard. ``PERF_POST_WR`` and ``PERF_SIGN_WR`` count
+lanes written in the posterior banks by the core and in the sign memory.
+``PERF_MAG_WR`` counts lanes of magnitude records written. ``PERF_JOBS``
+counts completion records.
+
+5. Streams
+==========
+
+5.1 Input frames
+----------------
+
+The input stream carries one frame per job. A beat holds one sense plane of
+one block column, with bit i of ``s_axis_tdata`` for codeword bit c * Z + i.
+The planes of column c come on consecutive beats, plane 0 (the hard read)
+first. A frame of a job with p planes on a code with n block columns has
+exactly n * p beats, with ``s_axis_tlast`` on the last. ``s_axis_tid`` is
+sampled on the first beat of a frame and ignored on the others.
+
+Each bit is mapped through the job's LLR table. The table index of a bit is
+``{plane2, plane1, plane0}`` with absent planes taken as zero, so a hard read
+uses entries 0 and 1. A negative LLR means the bit is more likely a one.
+
+5.2 Output frames
+-----------------
+
+The output stream carries the information bits of a decoded job, one beat per
+information block column (``cols - rows`` beats), bit i of ``m_axis_tdata`` on
+beat c holding the hard decision of codeword bit c * Z + i. Every beat of a
+frame carries the job tag on ``m_axis_tid``. ``m_axis_tuser`` is the pass flag
+on the TLAST beat and zero on other beats.
+
+The information bits are read as bytes, byte k holding bits 8k to 8k + 7 with
+bit 8k as its least significant bit. The last four bytes hold a CRC-32 over
+all the bytes before them, least significant byte first. The CRC is the IEEE
+802.3 CRC-32 (reflected, initial value and final XOR 0xFFFFFFFF), so an
+all-zero payload never passes. The pass flag is set only when the decoder
+converged (zero syndrome) and the CRC matches.
+
+A frame is streamed for the statuses SUCCESS, CRC_FAIL, LIMIT and STALL. No
+frame is streamed for ABORTED, PARITY_ERROR and INPUT_ERROR, except when the
+frame had already started. Such a frame is closed early: the next beat is
+presented as the TLAST beat with zero data and the pass flag clear. A beat
+that has been presented never changes. ``nyl_out`` checks parity before a beat
+is presented, so a corrupted word is never sent as data.
+
+6. Jobs
+=======
+
+6.1 Job life
+------------
+
+A job moves through the states QUEUED, LOADING, READY, DECODING, OUTPUT and
+DONE. It is QUEUED from its submit until ``nyl_ingest`` takes it, LOADING
+while its frame loads into a posterior bank, READY until the core takes the
+bank, DECODING while the core holds the bank, OUTPUT while its frame streams
+and DONE once its completion record is in the completion queue. Jobs are
+loaded, decoded, streamed and completed in submission order. A codeword that
+is clean on arrival goes from READY to OUTPUT with zero iterations, but still
+waits for the jobs ahead of it.
+
+6.2 Frame matching
+------------------
+
+Frames are matched to jobs by tag. A job is waiting for its frame while it is
+QUEUED and not aborted. A frame that arrives on the input:
+
+* loads the oldest waiting job when its tag is that job's tag;
+* when its tag belongs to a later waiting job, first completes every job
+  ahead of that one with INPUT_ERROR (frame missing), in order, and then loads
+  it;
+* when its tag matches no waiting job, is accepted and discarded up to its
+  TLAST beat and sets ``UNKNOWN_FRAME``.
+
+A frame whose length is wrong (TLAST before n * p beats, or no TLAST on beat
+n * p) ends its job with INPUT_ERROR. The rest of the frame is discarded up to
+its TLAST beat, so the next frame starts clean.
+
+``s_axis_tready`` is low while no job is waiting, except that a frame whose
+first beat carries a fenced tag is accepted and discarded at any time.
+
+6.3 Tag fences
+--------------
+
+A tag is fenced when its job ends before its frame began: the job is aborted
+while QUEUED, or it completes INPUT_ERROR because a later frame arrived first.
+The stale frame may still be in the channel, so a submit of a fenced tag is
+refused. The fence is cleared when a frame with that tag is discarded, or when
+firmware writes the tag to ``TAG_RELEASE`` after it has flushed the channel.
+Fences are cleared by reset.
+
+6.4 Abort outcomes
+------------------
+
+An abort sets the job's abort flag. Its outcome depends on the state of the
+job, as given in the table below. An aborted job completes exactly once and in
+order.
+
+=========  ===================================================================
+State      Outcome
+=========  ===================================================================
+QUEUED     Completes ABORTED without its frame. The tag is fenced.
+LOADING    Completes ABORTED. The rest of the frame is discarded.
+READY      Completes ABORTED without entering the core.
+DECODING   Stops at the next layer boundary. The bank is released after the
+           core drains. Completes ABORTED.
+OUTPUT     Before the TLAST beat is presented, the frame closes early and the
+           job completes ABORTED. After it, the abort is too late: the job
+           completes with its decode status, which agrees with the pass flag
+           already streamed, and ``LATE_ABORT`` is set.
+DONE       The job is no longer outstanding. ``ABORT_MISS`` is set.
+=========  ===================================================================
+
+6.5 Requests that meet
+----------------------
+
+Where two requests meet on one resource, the outcome is given in the table
+below.
+
+==========================================================  =========================================================
+Requests                                                    Outcome
+==========================================================  =========================================================
+Submit while 16 jobs are outstanding                        Refused, ``SUBMIT_FULL``
+Submit of a tag that is outstanding                         Refused, ``SUBMIT_TAG``
+Submit in the cycle a job with the same tag completes       The completion is seen first, so the submit is accepted
+Submit in the cycle the queue stops being full              The completion is seen first, so the submit is accepted
+Code write to a slot used by an outstanding job             Refused, ``CODE_LOCKED``, nothing changes
+Code write to another slot while a code decodes             Takes effect, the decode is unaffected
+Pop of an empty completion queue                            Refused, ``POP_EMPTY``
+Pop in the cycle a completion is pushed                     The head is removed, the new record is kept
+Abort in the cycle the job's completion is pushed           The job is DONE, ``ABORT_MISS``
+Abort of a job in OUTPUT in the cycle its TLAST is shown    Too late, ``LATE_ABORT``, decode status kept
+Two frames for one waiting tag                              The first loads the job, the second is discarded
+``ERR_STATUS`` clear in the cycle its bit is set again      The bit stays set
+==========================================================  =========================================================
+
+6.6 Parity errors
+-----------------
+
+Every memory word carries one parity bit per write granule, and parity is
+checked on every read whose data is used. A parity error ends the job that
+owns the data with PARITY_ERROR and records the failing memory in the
+completion record. A parity error in code table copy B fails the job being
+loaded. One in copy A, the sign memory, the magnitude memory, the Q FIFO or
+the posterior bank held by the core fails the job being decoded, which stops
+at the next layer boundary. One in the bank being streamed closes the frame
+early. No parity error is raised on a word that was not written for its
+current use.
+
+7. Status codes
+===============
+
+The status codes of a completion record are given in the table below.
+
+=====  ================  ==========================================================
+Code   Name              Meaning
+=====  ================  ==========================================================
+0      ``SUCCESS``       Converged with zero syndrome and a matching CRC
+1      ``CRC_FAIL``      Converged, but the CRC does not match
+2      ``LIMIT``         The iteration limit was reached without convergence
+3      ``STALL``         The unsatisfied-check count stopped falling
+4      ``ABORTED``       Aborted by firmware
+5      ``PARITY_ERROR``  A memory parity error, see the memory field
+6      ``INPUT_ERROR``   Frame missing, or frame of the wrong length
+=====  ================  ==========================================================
+
+The memory codes of the completion record are given in the table below.
+
+=====  ====================
+Code   Memory
+=====  ====================
+0      None
+1      Posterior bank
+2      Sign memory
+3      Magnitude memory
+4      Q FIFO
+5      Code table copy A
+6      Code table copy B
+=====  ====================
+
+For SUCCESS and CRC_FAIL, ``iterations`` is the iteration in which the
+decoder converged and ``unsat`` is zero. For LIMIT and STALL, ``iterations``
+is the number of iterations run and ``unsat`` is the unsatisfied-check count
+of the last full iteration (the initial count when no iteration ran). For
+ABORTED, PARITY_ERROR and INPUT_ERROR both fields are zero. The exact rules
+are in the algorithm specification, section 5.
