@@ -1,0 +1,200 @@
+// =============================================================================
+// nyl_ram_1p.sv
+// One-port memory with granule parity
+// =============================================================================
+
+module nyl_ram_1p #(
+    parameter int unsigned Depth   = 64,
+    parameter int unsigned Width   = 256,
+    parameter int unsigned Granule = 256,
+    parameter int unsigned AddrW   = $clog2(Depth)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     en,
+    input  logic                     we,
+    input  logic [        AddrW-1:0] addr,
+    input  logic [Width/Granule-1:0] wr_mask,
+    input  logic [        Width-1:0] wr_data,
+    output logic [        Width-1:0] rd_data,
+    output logic                     rd_perr
+);
+
+  // ===========================================================================
+  // Stored word
+  // ===========================================================================
+
+  localparam int unsigned Granules = Width / Granule;
+  localparam int unsigned StoredW = Width + Granules;
+
+`ifdef NYL_ASAP7_MACROS
+  localparam bit UseMacro = Depth * StoredW > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  typedef struct packed {
+    logic [Granules-1:0] parity;
+    logic [Width-1:0]    data;
+  } stored_t;
+
+  stored_t wr_word;
+  stored_t rd_word;
+  logic    wr_fire;
+  logic    rd_fire;
+
+  assign wr_fire = en && we;
+  assign rd_fire = en && !we;
+
+  always_comb begin
+    wr_word.data = wr_data;
+    for (int unsigned g = 0; g < Granules; g++) begin
+      wr_word.parity[g] = ^wr_data[g*Granule+:Granule];
+    end
+  end
+
+  // ===========================================================================
+  // Read check
+  // ===========================================================================
+
+  logic [Granules-1:0] granule_error;
+
+  always_comb begin
+    for (int unsigned g = 0; g < Granules; g++) begin
+      granule_error[g] = rd_word.parity[g] ^ (^rd_word.data[g*Granule+:Granule]);
+    end
+  end
+
+  assign rd_data = rd_word.data;
+  assign rd_perr = |granule_error;
+
+  // ===========================================================================
+  // Flop array
+  // ===========================================================================
+
+  // The array is written from a plain always block so that the fault hook can
+  // also write it. It has no reset, so a word reads with random parity until it
+  // is first written.
+  stored_t mem[Depth];
+
+  if (!UseMacro) begin : gen_flops
+    always @(posedge clk) begin
+      if (wr_fire) begin
+        for (int unsigned g = 0; g < Granules; g++) begin
+          if (wr_mask[g]) begin
+            mem[addr].data[g*Granule+:Granule] <= wr_word.data[g*Granule+:Granule];
+            mem[addr].parity[g] <= wr_word.parity[g];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_fire) begin
+        rd_word <= mem[addr];
+      end
+    end
+
+    logic unused_reset;
+    assign unused_reset = rst_n;
+  end
+
+  // ===========================================================================
+  // Macro tiles
+  // ===========================================================================
+
+`ifdef NYL_ASAP7_MACROS
+  // Tiles are fakeram7_64x256 up to 64 words and fakeram7_256x256 beyond. The
+  // macros have no write mask, so every write stores the whole word and a
+  // partial wr_mask is honored only by the flop array.
+  if (UseMacro) begin : gen_macros
+    localparam int unsigned TileDepth = (Depth <= 64) ? 64 : 256;
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
+    localparam int unsigned TileWidth = 256;
+    localparam int unsigned RowTiles = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned ColTiles = (StoredW + TileWidth - 1) / TileWidth;
+    localparam int unsigned PaddedW = ColTiles * TileWidth;
+    localparam int unsigned RowSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
+
+    logic [ PaddedW-1:0]              tile_wdata;
+    logic [RowTiles-1:0][PaddedW-1:0] tile_rdata;
+    logic [ RowSelW-1:0]              row;
+    logic [ RowSelW-1:0]              rd_row_q;
+
+    assign tile_wdata = PaddedW'(wr_word);
+    assign row = RowSelW'(int'(addr) >> TileAddrW);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_row_q <= '0;
+      end else if (rd_fire) begin
+        rd_row_q <= row;
+      end
+    end
+
+    for (genvar tile_row = 0; tile_row < RowTiles; tile_row++) begin : gen_row
+      logic tile_ce;
+      assign tile_ce = en && (row == RowSelW'(tile_row)) && (!we || |wr_mask);
+
+      for (genvar col = 0; col < ColTiles; col++) begin : gen_col
+        if (TileDepth == 64) begin : gen_small
+          fakeram7_64x256 u_tile (
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(TileAddrW'(addr)),
+              .wd_in  (tile_wdata[col*TileWidth+:TileWidth]),
+              .rd_out (tile_rdata[tile_row][col*TileWidth+:TileWidth])
+          );
+        end else begin : gen_large
+          fakeram7_256x256 u_tile (
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(TileAddrW'(addr)),
+              .wd_in  (tile_wdata[col*TileWidth+:TileWidth]),
+              .rd_out (tile_rdata[tile_row][col*TileWidth+:TileWidth])
+          );
+        end
+      end
+    end
+
+    // The tile output holds through writes and idle cycles, so the word needs
+    // no extra register
+    assign rd_word = StoredW'(tile_rdata[rd_row_q]);
+
+`ifndef SYNTHESIS
+    always @(posedge clk) begin
+      if (wr_fire && |wr_mask && !(&wr_mask)) begin
+        $error("%m: partial write mask %b on a macro-mapped array", wr_mask);
+      end
+    end
+`endif
+
+    logic unused_flops;
+    assign unused_flops = ^mem[0];
+  end
+`endif
+
+  // ===========================================================================
+  // Fault hook
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The argument names are shared with every other memory wrapper
+  // verilator lint_off VARHIDDEN
+  function automatic void fault_flip(input int unsigned addr, input int unsigned bit_index);
+    if (UseMacro) begin
+      $fatal(1, "%m: fault_flip needs the flop model of this array");
+    end else if (addr >= Depth || bit_index >= StoredW) begin
+      $fatal(1, "%m: fault_flip(%0d, %0d) is outside the array", addr, bit_index);
+    end else if (bit_index < Width) begin
+      mem[addr].data[bit_index] = ~mem[addr].data[bit_index];
+    end else begin
+      mem[addr].parity[bit_index-Width] = ~mem[addr].parity[bit_index-Width];
+    end
+  endfunction
+  // verilator lint_on VARHIDDEN
+`endif
+
+endmodule
