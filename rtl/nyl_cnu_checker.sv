@@ -1,0 +1,196 @@
+// =============================================================================
+// nyl_cnu_checker.sv
+// Check node unit pipeline and memory assertions
+// =============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+module nyl_cnu_checker
+  import nyl_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 sched_cnu_op_valid_s0,
+    input nyl_op_t              sched_cnu_op_s0,
+    input logic                 sched_cnu_flush,
+    input logic                 cnu_sched_pop,
+    input logic                 cnu_sched_layer_popped,
+    input logic                 cnu_sched_retire_valid,
+    input logic                 cnu_sched_quiet,
+    input logic                 cnu_term_check_valid,
+    input logic                 cnu_term_flip_valid,
+    input logic                 cnu_term_perr_valid,
+    input nyl_mem_e             cnu_term_perr_mem,
+    input logic                 core_banks_wr_en,
+    input logic                 valid_s5,
+    input logic                 slot_s5,
+    input logic                 layer_end_s5,
+    input logic                 mag_read_s2,
+    input logic     [ RowW-1:0] layer_s2,
+    input logic                 mag_write,
+    input logic                 mag_pending_q,
+    input logic     [ RowW-1:0] mag_layer_q,
+    input logic                 mag_slot_q,
+    input logic                 sign_read_s3,
+    input logic     [EdgeW-1:0] sign_rd_addr,
+    input logic                 sign_wr_en,
+    input logic     [EdgeW-1:0] sign_wr_addr,
+    input logic     [      1:0] ready_fill_q,
+    input logic                 valid_w1,
+    input logic                 slot_w1,
+    input logic                 last_w1,
+    input logic                 valid_w5
+);
+
+  // ===========================================================================
+  // Q FIFO occupancy
+  // ===========================================================================
+
+  logic [$clog2(QFifoDepth+1)-1:0] fill_q;
+  logic                            pop_last_w1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q        <= '0;
+      pop_last_w1_q <= 1'b0;
+    end else begin
+      pop_last_w1_q <= cnu_sched_layer_popped;
+      if (sched_cnu_flush) begin
+        fill_q <= '0;
+      end else begin
+        fill_q <= fill_q + valid_s5 - cnu_sched_pop;
+      end
+    end
+  end
+
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_q) <= QFifoDepth);
+
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cnu_sched_pop |-> fill_q != '0);
+
+  // ===========================================================================
+  // Write pass order
+  // ===========================================================================
+
+  a_ready_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    layer_end_s5 |-> (ready_fill_q < 2'd2) || cnu_sched_layer_popped);
+
+  a_pop_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cnu_sched_pop && !cnu_sched_layer_popped && !sched_cnu_flush |=> cnu_sched_pop);
+
+  a_layer_popped_with_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) cnu_sched_layer_popped |-> cnu_sched_pop);
+
+  a_last_entry_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_w1 |-> last_w1 == pop_last_w1_q);
+
+  a_flip_once_per_layer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cnu_sched_layer_popped |-> ##2 cnu_term_flip_valid);
+
+  // ===========================================================================
+  // Records and memories
+  // ===========================================================================
+
+  // The read pass of layer s + 2 must not build its record in the slot that
+  // the write pass of layer s is still decoding
+  a_record_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s5 && valid_w1 |-> slot_s5 != slot_w1);
+
+  a_record_slot_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s5 && mag_pending_q |-> slot_s5 != mag_slot_q || layer_end_s5);
+
+  a_mag_write_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    layer_end_s5 |-> !mag_pending_q || mag_write);
+
+  a_mag_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mag_read_s2 |-> !(mag_pending_q && (mag_layer_q == layer_s2)));
+
+  a_sign_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sign_read_s3 && sign_wr_en |-> sign_rd_addr != sign_wr_addr);
+
+  a_perr_names_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cnu_term_perr_valid |-> cnu_term_perr_mem inside {MemPosterior, MemSign, MemMagnitude,
+                                                     MemQFifo});
+
+  // ===========================================================================
+  // Flush and outputs
+  // ===========================================================================
+
+  a_flush_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_cnu_flush |-> cnu_sched_quiet);
+
+  a_no_op_at_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_cnu_flush |-> !sched_cnu_op_valid_s0);
+
+  a_commit_at_w5 :
+  assert property (@(posedge clk) disable iff (!rst_n) core_banks_wr_en |-> valid_w5);
+
+  a_sign_with_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) sign_wr_en == core_banks_wr_en);
+
+  a_retire_at_w5 :
+  assert property (@(posedge clk) disable iff (!rst_n) cnu_sched_retire_valid == valid_w5);
+
+  a_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        cnu_sched_pop,
+        cnu_sched_layer_popped,
+        cnu_sched_retire_valid,
+        cnu_sched_quiet,
+        cnu_term_check_valid,
+        cnu_term_flip_valid,
+        cnu_term_perr_valid,
+        core_banks_wr_en
+      }
+  ));
+
+  a_op_known :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_cnu_op_valid_s0 |-> !$isunknown(
+      sched_cnu_op_s0
+  ));
+
+endmodule
+
+bind nyl_cnu nyl_cnu_checker u_nyl_cnu_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .sched_cnu_op_valid_s0 (sched_cnu_op_valid_s0),
+    .sched_cnu_op_s0       (sched_cnu_op_s0),
+    .sched_cnu_flush       (sched_cnu_flush),
+    .cnu_sched_pop         (cnu_sched_pop),
+    .cnu_sched_layer_popped(cnu_sched_layer_popped),
+    .cnu_sched_retire_valid(cnu_sched_retire_valid),
+    .cnu_sched_quiet       (cnu_sched_quiet),
+    .cnu_term_check_valid  (cnu_term_check_valid),
+    .cnu_term_flip_valid   (cnu_term_flip_valid),
+    .cnu_term_perr_valid   (cnu_term_perr_valid),
+    .cnu_term_perr_mem     (cnu_term_perr_mem),
+    .core_banks_wr_en      (core_banks_wr_en),
+    .valid_s5              (valid_s5),
+    .slot_s5               (op_s5.seq[0]),
+    .layer_end_s5          (layer_end_s5),
+    .mag_read_s2           (mag_read_s2),
+    .layer_s2              (op_s2.layer),
+    .mag_write             (mag_write),
+    .mag_pending_q         (mag_pending_q),
+    .mag_layer_q           (mag_layer_q),
+    .mag_slot_q            (mag_slot_q),
+    .sign_read_s3          (sign_read_s3),
+    .sign_rd_addr          (op_s3.edge_index),
+    .sign_wr_en            (sign_wr_en),
+    .sign_wr_addr          (entry_w5.edge_index),
+    .ready_fill_q          (ready_fill_q),
+    .valid_w1              (valid_w1),
+    .slot_w1               (entry_w1.seq[0]),
+    .last_w1               (entry_w1.last),
+    .valid_w5              (valid_w5)
+);
