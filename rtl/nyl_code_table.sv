@@ -1,0 +1,100 @@
+// =============================================================================
+// nyl_code_table.sv
+// Two code table copies with a shared write port
+// =============================================================================
+
+module nyl_code_table
+  import nyl_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          jobq_ct_wr_valid,
+    input  nyl_ct_addr_t  jobq_ct_wr_addr,
+    input  nyl_ct_entry_t jobq_ct_wr_data,
+    input  logic          core_ct_rd_en,
+    input  nyl_ct_addr_t  core_ct_rd_addr,
+    output nyl_ct_entry_t ct_core_rd_data,
+    output logic          ct_core_rd_perr,
+    input  logic          ingest_ct_rd_en,
+    input  nyl_ct_addr_t  ingest_ct_rd_addr,
+    output nyl_ct_entry_t ct_ingest_rd_data,
+    output logic          ct_ingest_rd_perr
+);
+
+  localparam int unsigned EntryW = $bits(nyl_ct_entry_t);
+  localparam int unsigned Depth = NumCodes * MaxEdges;
+  localparam int unsigned AddrW = $clog2(Depth);
+
+  // ===========================================================================
+  // Address map
+  // ===========================================================================
+
+  // Codes are placed back to back at a stride of 800 entries rather than 1,024,
+  // which needs 25 macro tiles per copy instead of 32. The stride is 25 x 32,
+  // so the code adds 16 + 8 + 1 times its index to the upper entry bits.
+  localparam int unsigned StrideShift = 5;
+  localparam int unsigned BlockW = AddrW - StrideShift;
+
+  if (MaxEdges != (25 << StrideShift)) begin : gen_stride_check
+    $error("nyl_code_table: the address map assumes 800 entries per code");
+  end
+
+  function automatic logic [AddrW-1:0] word_address(nyl_ct_addr_t address);
+    logic [BlockW-1:0] code;
+    logic [BlockW-1:0] block;
+    code  = BlockW'(address.code);
+    block = BlockW'(address.entry[EdgeW-1:StrideShift]) + (code << 4) + (code << 3) + code;
+    return {block, address.entry[StrideShift-1:0]};
+  endfunction
+
+  logic [AddrW-1:0] wr_addr;
+  logic [AddrW-1:0] core_rd_addr;
+  logic [AddrW-1:0] ingest_rd_addr;
+
+  assign wr_addr        = word_address(jobq_ct_wr_addr);
+  assign core_rd_addr   = word_address(core_ct_rd_addr);
+  assign ingest_rd_addr = word_address(ingest_ct_rd_addr);
+
+  // ===========================================================================
+  // Copy A, core
+  // ===========================================================================
+
+  nyl_ram_1r1w #(
+      .Depth  (Depth),
+      .Width  (EntryW),
+      .Granule(EntryW)
+  ) u_copy_a (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (jobq_ct_wr_valid),
+      .wr_addr(wr_addr),
+      .wr_mask(1'b1),
+      .wr_data(jobq_ct_wr_data),
+      .rd_en  (core_ct_rd_en),
+      .rd_addr(core_rd_addr),
+      .rd_data(ct_core_rd_data),
+      .rd_perr(ct_core_rd_perr)
+  );
+
+  // ===========================================================================
+  // Copy B, ingest
+  // ===========================================================================
+
+  nyl_ram_1r1w #(
+      .Depth  (Depth),
+      .Width  (EntryW),
+      .Granule(EntryW)
+  ) u_copy_b (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (jobq_ct_wr_valid),
+      .wr_addr(wr_addr),
+      .wr_mask(1'b1),
+      .wr_data(jobq_ct_wr_data),
+      .rd_en  (ingest_ct_rd_en),
+      .rd_addr(ingest_rd_addr),
+      .rd_data(ct_ingest_rd_data),
+      .rd_perr(ct_ingest_rd_perr)
+  );
+
+endmodule
