@@ -61,6 +61,8 @@ module nyl_cnu
     logic [DegW-1:0]   position;
     logic [EdgeW-1:0]  edge_index;
     logic [SeqW-1:0]   seq;
+    logic [IterW-1:0]  iteration;
+    logic              fresh;
     logic              last;
     logic              void_op;
   } entry_t;
@@ -307,6 +309,8 @@ module nyl_cnu
     fifo_wr_word.entry.position   = op_s5.position;
     fifo_wr_word.entry.edge_index = op_s5.edge_index;
     fifo_wr_word.entry.seq        = op_s5.seq;
+    fifo_wr_word.entry.iteration  = op_s5.iteration;
+    fifo_wr_word.entry.fresh      = op_s5.fresh;
     fifo_wr_word.entry.last       = op_s5.last;
     fifo_wr_word.entry.void_op    = op_s5.void_op;
     fifo_wr_word.lanes            = q_s5;
@@ -381,7 +385,7 @@ module nyl_cnu
       if (layer_end_s5) begin
         for (int unsigned slot = 0; slot < ReadyDepth; slot++) begin
           if (ready_kept == ReadyFillW'(slot)) begin
-            ready_count_q[slot] <= CountW'(op_s5.position) + 1'b1;
+            ready_count_q[slot] <= op_s5.position + 1'b1;
           end
         end
       end
@@ -463,6 +467,10 @@ module nyl_cnu
       .position_w1 (entry_w1.position),
       .offset      (sched_cnu_job.offset),
       .valid_w2    (valid_w2),
+      .iteration_w2(entry_w2.iteration),
+      .fresh_w2    (entry_w2.fresh),
+      .ed_enable   (sched_cnu_job.ed_enable),
+      .threshold   (sched_cnu_job.threshold),
       .flip_w2     (flip_w2),
       .valid_w3    (valid_w3),
       .valid_w4    (valid_w4),
@@ -615,6 +623,12 @@ module nyl_cnu
   assign cnu_core_mag_lanes = (commit_w5 && entry_w5.last) ? LaneCntW'(Lanes) : '0;
 
   logic unused_fields;
-  assign unused_fields = ^{op_s5.fresh, sched_cnu_job, entry_w5.shift, entry_w5.position};
+  assign unused_fields = ^{
+    sched_cnu_job,
+    entry_w5.shift,
+    entry_w5.position,
+    entry_w5.iteration,
+    entry_w5.fresh
+  };
 
 endmodule

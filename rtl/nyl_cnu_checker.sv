@@ -6,39 +6,51 @@
 /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
 module nyl_cnu_checker
   import nyl_pkg::*;
-(
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 sched_cnu_op_valid_s0,
-    input nyl_op_t              sched_cnu_op_s0,
-    input logic                 sched_cnu_flush,
-    input logic                 cnu_sched_pop,
-    input logic                 cnu_sched_layer_popped,
-    input logic                 cnu_sched_retire_valid,
-    input logic                 cnu_sched_quiet,
-    input logic                 cnu_term_check_valid,
-    input logic                 cnu_term_flip_valid,
-    input logic                 cnu_term_perr_valid,
-    input nyl_mem_e             cnu_term_perr_mem,
-    input logic                 core_banks_wr_en,
-    input logic                 valid_s5,
-    input logic                 slot_s5,
-    input logic                 layer_end_s5,
-    input logic                 mag_read_s2,
-    input logic     [ RowW-1:0] layer_s2,
-    input logic                 mag_write,
-    input logic                 mag_pending_q,
-    input logic     [ RowW-1:0] mag_layer_q,
-    input logic                 mag_slot_q,
-    input logic                 sign_read_s3,
-    input logic     [EdgeW-1:0] sign_rd_addr,
-    input logic                 sign_wr_en,
-    input logic     [EdgeW-1:0] sign_wr_addr,
-    input logic     [      1:0] ready_fill_q,
-    input logic                 valid_w1,
-    input logic                 slot_w1,
-    input logic                 last_w1,
-    input logic                 valid_w5
+#(
+    parameter int unsigned Lanes         = 256,
+    parameter bit          EarlyDecision = 1'b1
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       sched_cnu_op_valid_s0,
+    input nyl_op_t                    sched_cnu_op_s0,
+    input logic                       sched_cnu_flush,
+    input logic                       cnu_sched_pop,
+    input logic                       cnu_sched_layer_popped,
+    input logic                       cnu_sched_retire_valid,
+    input logic                       cnu_sched_quiet,
+    input logic                       cnu_term_check_valid,
+    input logic                       cnu_term_flip_valid,
+    input logic                       cnu_term_perr_valid,
+    input nyl_mem_e                   cnu_term_perr_mem,
+    input logic                       core_banks_wr_en,
+    input logic           [ ColW-1:0] core_banks_wr_addr,
+    input logic           [Lanes-1:0] core_banks_wr_mask,
+    input nyl_post_lane_t [Lanes-1:0] core_banks_wr_data,
+    input nyl_post_lane_t [Lanes-1:0] banks_core_rd_data,
+    input logic                       valid_s1,
+    input logic                       void_s1,
+    input logic           [ ColW-1:0] column_s1,
+    input logic                       valid_s5,
+    input logic                       slot_s5,
+    input logic                       layer_end_s5,
+    input logic                       mag_read_s2,
+    input logic           [ RowW-1:0] layer_s2,
+    input logic                       mag_write,
+    input logic                       mag_pending_q,
+    input logic           [ RowW-1:0] mag_layer_q,
+    input logic                       mag_slot_q,
+    input logic                       sign_read_s3,
+    input logic           [EdgeW-1:0] sign_rd_addr,
+    input logic                       sign_wr_en,
+    input logic           [EdgeW-1:0] sign_wr_addr,
+    input logic           [      1:0] ready_fill_q,
+    input logic                       valid_w1,
+    input logic                       slot_w1,
+    input logic                       last_w1,
+    input logic                       valid_w5,
+    input logic                       void_w5,
+    input logic           [ ColW-1:0] column_w5
 );
 
   // ===========================================================================
@@ -153,6 +165,76 @@ module nyl_cnu_checker
       }
   ));
 
+  // ===========================================================================
+  // Frozen posteriors at the bank port
+  // ===========================================================================
+
+  // A frozen bit's decision must not change while it is frozen. The posterior
+  // word read for an operation is kept by column until that operation retires,
+  // and a write to a lane that was frozen must carry the same posterior with the
+  // frozen bit clear (a release). A column read twice before it retires, which
+  // only a table repeating a column in a row can cause, is not checked.
+  if (EarlyDecision) begin : gen_frozen_hold
+    localparam int unsigned ReadsW = $clog2(MaxDeg + 1);
+
+    nyl_post_lane_t [ Lanes-1:0] seen_q     [MaxCols];
+    logic           [ReadsW-1:0] reads_q    [MaxCols];
+    logic                        read_s1;
+    logic                        retire_w5;
+    logic           [ Lanes-1:0] changed_w5;
+
+    assign read_s1   = valid_s1 && !void_s1;
+    assign retire_w5 = valid_w5 && !void_w5;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned column = 0; column < MaxCols; column++) begin
+          reads_q[column] <= '0;
+        end
+      end else begin
+        for (int unsigned column = 0; column < MaxCols; column++) begin
+          reads_q[column] <= reads_q[column] +
+              ReadsW'(read_s1 && (32'(column_s1) == column)) -
+              ReadsW'(retire_w5 && (32'(column_w5) == column));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_s1 && (32'(column_s1) < MaxCols)) begin
+        seen_q[column_s1] <= banks_core_rd_data;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        changed_w5[lane] = seen_q[core_banks_wr_addr][lane].frozen && core_banks_wr_mask[lane] &&
+            ((core_banks_wr_data[lane].post != seen_q[core_banks_wr_addr][lane].post) ||
+             core_banks_wr_data[lane].frozen);
+      end
+    end
+
+    a_frozen_decision_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      core_banks_wr_en && (reads_q[core_banks_wr_addr] == ReadsW'(1)) |-> changed_w5 == '0);
+
+    a_reads_balanced :
+    assert property (@(posedge clk) disable iff (!rst_n) retire_w5 |-> reads_q[column_w5] != '0);
+  end else begin : gen_no_frozen
+    logic unused_bank_port;
+    assign unused_bank_port = ^{
+      core_banks_wr_addr,
+      core_banks_wr_mask,
+      core_banks_wr_data,
+      banks_core_rd_data,
+      valid_s1,
+      void_s1,
+      column_s1,
+      void_w5,
+      column_w5
+    };
+  end
+
   a_op_known :
   assert property (@(posedge clk) disable iff (!rst_n) sched_cnu_op_valid_s0 |-> !$isunknown(
       sched_cnu_op_s0
@@ -160,7 +242,10 @@ module nyl_cnu_checker
 
 endmodule
 
-bind nyl_cnu nyl_cnu_checker u_nyl_cnu_checker (
+bind nyl_cnu nyl_cnu_checker #(
+    .Lanes        (Lanes),
+    .EarlyDecision(EarlyDecision)
+) u_nyl_cnu_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .sched_cnu_op_valid_s0 (sched_cnu_op_valid_s0),
@@ -175,6 +260,13 @@ bind nyl_cnu nyl_cnu_checker u_nyl_cnu_checker (
     .cnu_term_perr_valid   (cnu_term_perr_valid),
     .cnu_term_perr_mem     (cnu_term_perr_mem),
     .core_banks_wr_en      (core_banks_wr_en),
+    .core_banks_wr_addr    (core_banks_wr_addr),
+    .core_banks_wr_mask    (core_banks_wr_mask),
+    .core_banks_wr_data    (core_banks_wr_data),
+    .banks_core_rd_data    (banks_core_rd_data),
+    .valid_s1              (valid_s1),
+    .void_s1               (op_s1.void_op),
+    .column_s1             (op_s1.column),
     .valid_s5              (valid_s5),
     .slot_s5               (op_s5.seq[0]),
     .layer_end_s5          (layer_end_s5),
@@ -192,5 +284,7 @@ bind nyl_cnu nyl_cnu_checker u_nyl_cnu_checker (
     .valid_w1              (valid_w1),
     .slot_w1               (entry_w1.seq[0]),
     .last_w1               (entry_w1.last),
-    .valid_w5              (valid_w5)
+    .valid_w5              (valid_w5),
+    .void_w5               (entry_w5.void_op),
+    .column_w5             (entry_w5.column)
 );

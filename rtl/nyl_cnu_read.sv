@@ -147,6 +147,7 @@ module nyl_cnu_read
         old_mag = '0;
       end
 
+      q_s4[lane].applied = EarlyDecision && use_old_s4 && applied;
       q_s4[lane].frozen = post.frozen;
       q_s4[lane].read_sign = sign_of(post.post);
       q_s4[lane].q = post.frozen ? post.post : add_sat(post.post, old_mag, !sign_s4[lane].sign);

@@ -18,6 +18,10 @@ module nyl_cnu_write
     input  logic           [   DegW-1:0]            position_w1,
     input  logic           [OffsetW-1:0]            offset,
     input  logic                                    valid_w2,
+    input  logic           [  IterW-1:0]            iteration_w2,
+    input  logic                                    fresh_w2,
+    input  logic                                    ed_enable,
+    input  logic           [ NumThr-1:0][ ThrW-1:0] threshold,
     output logic           [  Lanes-1:0]            flip_w2,
     input  logic                                    valid_w3,
     input  logic                                    valid_w4,
@@ -108,55 +112,109 @@ module nyl_cnu_write
   end
 
   // ===========================================================================
-  // New posterior and write gate (w2)
+  // New posterior and flips (w2)
   // ===========================================================================
 
-  // A frozen lane keeps its posterior. It is written only when its check
-  // fails, which releases it, and its sign lane is written with applied clear.
-  commit_lane_t   [Lanes-1:0] commit_w2;
-  nyl_sign_lane_t [Lanes-1:0] sign_w2;
+  // A frozen lane keeps its posterior, so a release writes it back unchanged
+  nyl_post_t [Lanes-1:0] post_new_w2;
+  logic      [Lanes-1:0] frozen_w2;
+  logic      [Lanes-1:0] applied_w2;
+  logic      [Lanes-1:0] check_w2;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       message_lane_t message;
-      nyl_post_t     post_new;
 
       message = message_w2[lane];
-      post_new = message.q.frozen ? message.q.q : add_sat(message.q.q, message.mag, message.sign);
-
-      commit_w2[lane].mask = !message.q.frozen || message.check;
-      commit_w2[lane].frozen = message.q.frozen && !message.check;
-      commit_w2[lane].post = post_new;
-      sign_w2[lane].applied = !message.q.frozen;
-      sign_w2[lane].sign = message.sign;
-      flip_w2[lane] = !message.q.frozen && (sign_of(post_new) != message.q.read_sign);
+      post_new_w2[lane] = message.q.frozen ? message.q.q :
+          add_sat(message.q.q, message.mag, message.sign);
+      frozen_w2[lane] = message.q.frozen;
+      applied_w2[lane] = message.q.applied;
+      check_w2[lane] = message.check;
+      flip_w2[lane] = !message.q.frozen && (sign_of(post_new_w2[lane]) != message.q.read_sign);
     end
+  end
+
+  // ===========================================================================
+  // Write gates (w2 to w3)
+  // ===========================================================================
+
+  nyl_post_t      [Lanes-1:0]                 post_w3;
+  logic           [Lanes-1:0]                 sign_bit_w3;
+  logic           [Lanes-1:0]                 sign_mask_w3;
+  logic           [Lanes-1:0]                 applied_w3;
+  logic           [Lanes-1:0][ShiftLaneW-1:0] shift_in_w3;
+  nyl_sign_lane_t [Lanes-1:0]                 sign_w3;
+
+  always_ff @(posedge clk) begin
+    if (valid_w2) begin
+      post_w3 <= post_new_w2;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        sign_bit_w3[lane] <= message_w2[lane].sign;
+      end
+    end
+  end
+
+  // The posterior mask and the new frozen bit travel through the inverse shift
+  // with the posterior, while the sign lanes keep check order
+  if (EarlyDecision) begin : gen_edec
+    logic [Lanes-1:0] post_mask_w3;
+    logic [Lanes-1:0] frozen_w3;
+
+    nyl_edec #(
+        .Lanes(Lanes)
+    ) u_edec (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .valid_w2    (valid_w2),
+        .post_new_w2 (post_new_w2),
+        .frozen_w2   (frozen_w2),
+        .applied_w2  (applied_w2),
+        .check_w2    (check_w2),
+        .iteration_w2(iteration_w2),
+        .fresh_w2    (fresh_w2),
+        .ed_enable   (ed_enable),
+        .threshold   (threshold),
+        .post_mask_w3(post_mask_w3),
+        .frozen_w3   (frozen_w3),
+        .sign_mask_w3(sign_mask_w3),
+        .applied_w3  (applied_w3)
+    );
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+      assign shift_in_w3[lane] = {post_mask_w3[lane], frozen_w3[lane], post_w3[lane]};
+    end
+  end else begin : gen_no_edec
+    assign shift_in_w3  = post_w3;
+    assign sign_mask_w3 = '1;
+    assign applied_w3   = '1;
+
+    logic unused_edec;
+    assign unused_edec = ^{frozen_w2, applied_w2, check_w2, iteration_w2, fresh_w2, ed_enable,
+                           threshold};
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_sign_w3
+    assign sign_w3[lane].applied = applied_w3[lane];
+    assign sign_w3[lane].sign    = sign_bit_w3[lane];
   end
 
   // ===========================================================================
   // Inverse shift (w3 to w5)
   // ===========================================================================
 
-  logic           [Lanes-1:0][ShiftLaneW-1:0] shift_in_w3;
   logic           [Lanes-1:0][ShiftLaneW-1:0] shift_out_w5;
-  nyl_sign_lane_t [Lanes-1:0]                 sign_w3;
   nyl_sign_lane_t [Lanes-1:0]                 sign_w4;
-
-  always_ff @(posedge clk) begin
-    if (valid_w2) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        shift_in_w3[lane] <= ShiftLaneW'(commit_w2[lane]);
-      end
-      sign_w3 <= sign_w2;
-    end
-  end
+  logic           [Lanes-1:0]                 sign_mask_w4;
 
   always_ff @(posedge clk) begin
     if (valid_w3) begin
-      sign_w4 <= sign_w3;
+      sign_w4      <= sign_w3;
+      sign_mask_w4 <= sign_mask_w3;
     end
     if (valid_w4) begin
-      sign_w5 <= sign_w4;
+      sign_w5      <= sign_w4;
+      sign_mask_w5 <= sign_mask_w4;
     end
   end
 
@@ -186,8 +244,5 @@ module nyl_cnu_write
       post_mask_w5[lane]   = commit.mask;
     end
   end
-
-  // Every sign lane is written, frozen lanes with applied clear
-  assign sign_mask_w5 = '1;
 
 endmodule

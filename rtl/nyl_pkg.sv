@@ -5,6 +5,10 @@
 
 package nyl_pkg;
 
+  // Not every build or unit uses every constant, and the register offsets are
+  // shared with the firmware header.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ===========================================================================
   // Code limits
   // ===========================================================================
@@ -103,8 +107,9 @@ package nyl_pkg;
     nyl_post_t post;
   } nyl_post_lane_t;
 
-  // Q FIFO lane
+  // Q FIFO lane (applied carries the sign-memory applied bit to the write pass)
   typedef struct packed {
+    logic      applied;
     logic      frozen;
     logic      read_sign;
     nyl_post_t q;
@@ -303,5 +308,7 @@ package nyl_pkg;
   localparam int unsigned IrqCplReady = 0;
   localparam int unsigned IrqError = 1;
   localparam int unsigned NumIrq = 2;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

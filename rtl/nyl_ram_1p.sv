@@ -181,20 +181,17 @@ module nyl_ram_1p #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The argument names are shared with every other memory wrapper
-  // verilator lint_off VARHIDDEN
-  function automatic void fault_flip(input int unsigned addr, input int unsigned bit_index);
+  function automatic void fault_flip(input int unsigned word_addr, input int unsigned bit_index);
     if (UseMacro) begin
       $fatal(1, "%m: fault_flip needs the flop model of this array");
-    end else if (addr >= Depth || bit_index >= StoredW) begin
-      $fatal(1, "%m: fault_flip(%0d, %0d) is outside the array", addr, bit_index);
+    end else if (word_addr >= Depth || bit_index >= StoredW) begin
+      $fatal(1, "%m: fault_flip(%0d, %0d) is outside the array", word_addr, bit_index);
     end else if (bit_index < Width) begin
-      mem[addr].data[bit_index] = ~mem[addr].data[bit_index];
+      mem[word_addr].data[bit_index] = ~mem[word_addr].data[bit_index];
     end else begin
-      mem[addr].parity[bit_index-Width] = ~mem[addr].parity[bit_index-Width];
+      mem[word_addr].parity[bit_index-Width] = ~mem[word_addr].parity[bit_index-Width];
     end
   endfunction
-  // verilator lint_on VARHIDDEN
 `endif
 
 endmodule

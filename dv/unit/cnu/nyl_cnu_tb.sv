@@ -108,10 +108,12 @@ module nyl_cnu_tb
     string     name;
     cnu_code   code;
     int        offset;
+    bit        ed_enable;
+    int        threshold   [Thresholds];
     int        stop_visit;
     nyl_stop_e stop_reason;
-    int        post        [];
-    bit        frozen      [];
+    int        post        [        ];
+    bit        frozen      [        ];
     int        gap_percent;
     fault_e    fault;
     int        fault_visit;
@@ -163,6 +165,13 @@ module nyl_cnu_tb
   int             retire_edge_at     [longint];
   bit             retire_void_at     [longint];
   bit             retire_last_at     [longint];
+
+  // Early-decision events over the run, from committed writes
+  int             seen_freezes;
+  int             seen_releases;
+  int             seen_sign_skips;
+  int             seen_late_commits;
+  int             seen_ed_off_jobs;
 
   // Counters of one job
   longint         want_useful;
@@ -260,8 +269,9 @@ module nyl_cnu_tb
     cnu_model model;
     int       max_visits;
     clear_job_state();
-    job   = new_job;
-    model = new(job.code, job.offset, EarlyDecision, job.post, job.frozen);
+    job = new_job;
+    model = new(job.code, job.offset, EarlyDecision, job.ed_enable, job.threshold, job.post,
+                job.frozen);
 
     for (int column = 0; column < MaxCols; column++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
@@ -310,6 +320,10 @@ module nyl_cnu_tb
       if ($urandom_range(1)) sched_cnu_job[index+OffsetW] = 1'b1;
     end
     sched_cnu_job.offset = OffsetW'(job.offset);
+    sched_cnu_job.ed_enable = job.ed_enable;
+    for (int index = 0; index < Thresholds; index++) begin
+      sched_cnu_job.threshold[index] = ThrW'(job.threshold[index]);
+    end
     job_active = 1'b1;
   endfunction
 
@@ -501,8 +515,20 @@ module nyl_cnu_tb
             end
           end
         end
+        if (values_valid(visit)) begin
+          for (int lane = 0; lane < Lanes; lane++) begin
+            if (u_dut.sign_mask_w5[lane] !== write.sign_mask[lane]) begin
+              fail($sformatf("sign mask lane %0d of visit %0d edge %0d", lane, visit, j));
+              break;
+            end
+          end
+          seen_freezes += write.freezes;
+          seen_releases += write.releases;
+          seen_sign_skips += write.sign_skips;
+          if (visits[visit].iteration > Thresholds) seen_late_commits++;
+        end
         want_useful++;
-        want_sign += Lanes;
+        foreach (write.sign_mask[lane]) want_sign += write.sign_mask[lane];
         foreach (write.mask[lane]) want_post += write.mask[lane];
         if (retire_last_at[now]) want_mag += Lanes;
       end
@@ -766,7 +792,7 @@ module nyl_cnu_tb
     new_job.name        = name;
     new_job.code        = code;
     new_job.offset      = int'($urandom_range(7));
-    new_job.stop_visit  = int'($urandom_range(code.rows * 4 - 1));
+    new_job.stop_visit  = int'($urandom_range(code.rows * 5 - 1));
     new_job.stop_reason = nyl_stop_e'($urandom_range(int'(StopConverged), int'(StopParity)));
     new_job.gap_percent = (llr_mode % 2) ? 0 : int'($urandom_range(40));
     new_job.fault       = fault;
@@ -789,6 +815,25 @@ module nyl_cnu_tb
       endcase
       new_job.frozen[b] = frozen_bits && ($urandom_range(9) == 0);
     end
+
+    // Threshold tables: rising, flat, random, and ones that freeze at once or
+    // only on saturated posteriors
+    new_job.ed_enable = $urandom_range(4) != 0;
+    case ($urandom_range(
+        4
+    ))
+      0: foreach (new_job.threshold[index]) new_job.threshold[index] = 8 * index + 4;
+      1: foreach (new_job.threshold[index]) new_job.threshold[index] = 20 * index + 12;
+      2: foreach (new_job.threshold[index]) new_job.threshold[index] = int'($urandom_range(127));
+      3: foreach (new_job.threshold[index]) new_job.threshold[index] = (index == 3) ? 127 : 0;
+      default: begin
+        new_job.threshold[0] = int'($urandom_range(40));
+        for (int index = 1; index < Thresholds; index++) begin
+          new_job.threshold[index] = new_job.threshold[index-1] + int'($urandom_range(30));
+          if (new_job.threshold[index] > 127) new_job.threshold[index] = 127;
+        end
+      end
+    endcase
 
     if (fault != FaultNone) begin
       int layer;
@@ -827,6 +872,11 @@ module nyl_cnu_tb
     process::self().srandom(seed);
     errors = 0;
     checks = 0;
+    seen_freezes = 0;
+    seen_releases = 0;
+    seen_sign_skips = 0;
+    seen_late_commits = 0;
+    seen_ed_off_jobs = 0;
     now = 0;
     job = null;
     job_active = 1'b0;
@@ -901,8 +951,20 @@ module nyl_cnu_tb
         continue;
       end
 
+      if (!new_job.ed_enable) seen_ed_off_jobs++;
       run_job(new_job);
     end
+
+    // Early-decision cases that must have been exercised
+    if (EarlyDecision) begin
+      if (seen_freezes == 0) fail("no lane froze");
+      if (seen_releases == 0) fail("no lane was released");
+      if (seen_sign_skips == 0) fail("no frozen lane skipped its sign write");
+      if (seen_late_commits == 0) fail($sformatf("no commit after iteration %0d", Thresholds));
+      if (seen_ed_off_jobs == 0) fail("no job ran with early decision off");
+    end
+    $display("early decision: %0d freezes, %0d releases, %0d sign skips, %0d late commits",
+             seen_freezes, seen_releases, seen_sign_skips, seen_late_commits);
 
     if (checks < jobs) fail($sformatf("only %0d checks ran", checks));
     $display("%s nyl_cnu_tb Lanes=%0d EarlyDecision=%0d seed=%0d jobs=%0d checks=%0d errors=%0d",

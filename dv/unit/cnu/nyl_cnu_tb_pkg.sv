@@ -11,6 +11,7 @@ package nyl_cnu_tb_pkg;
 
   localparam int PostLimit = 127;
   localparam int MagLimit = 31;
+  localparam int Thresholds = 4;
 
   function automatic int saturate(int value);
     if (value > PostLimit) return PostLimit;
@@ -88,12 +89,17 @@ package nyl_cnu_tb_pkg;
   // Expected results
   // ===========================================================================
 
-  // One posterior word write of the write pass, in bank lane order
+  // One write-pass slot: the posterior word in bank lane order, the sign mask
+  // in check lane order, and the early-decision events of its lanes
   class cnu_write;
     int column;
-    int post   [];
-    bit frozen [];
-    bit mask   [];
+    int post       [];
+    bit frozen     [];
+    bit mask       [];
+    bit sign_mask  [];
+    int freezes;
+    int releases;
+    int sign_skips;
   endclass
 
   class cnu_visit;
@@ -110,31 +116,35 @@ package nyl_cnu_tb_pkg;
   // Sequential layered offset min-sum
   // ===========================================================================
 
-  // Nylon-LDPC Decoding Algorithm, section 4, one layer visit at a time. Bits
-  // freeze only in nyl_edec, so a frozen bit here comes from the initial state
-  // and can only be released.
+  // Nylon-LDPC Decoding Algorithm, sections 4 and 6, one layer visit at a time.
+  // A bit may also start frozen, which the bank allows, so releases come early.
   class cnu_model;
 
     cnu_code code;
     int      z;
     int      offset;
     bit      early;
-    int      post        [];
-    bit      frozen      [];
-    bit      visited     [];
-    int      record_min1 [] [];
-    int      record_min2 [] [];
-    int      record_index[] [];
-    bit      edge_sign   [] [];
-    bit      edge_applied[] [];
+    bit      ed_enable;
+    int      threshold   [Thresholds];
+    int      post        [        ];
+    bit      frozen      [        ];
+    bit      visited     [        ];
+    int      record_min1 [         ]  [];
+    int      record_min2 [         ]  [];
+    int      record_index[         ]  [];
+    bit      edge_sign   [         ]  [];
+    bit      edge_applied[         ]  [];
 
-    function new(cnu_code code, int offset, bit early, int initial_post[], bit initial_frozen[]);
-      this.code   = code;
-      this.z      = code.z;
-      this.offset = offset;
-      this.early  = early;
-      post        = initial_post;
-      frozen      = new[code.cols * z];
+    function new(cnu_code code, int offset, bit early, bit ed_enable, int threshold[Thresholds],
+                 int initial_post[], bit initial_frozen[]);
+      this.code      = code;
+      this.z         = code.z;
+      this.offset    = offset;
+      this.early     = early;
+      this.ed_enable = ed_enable;
+      this.threshold = threshold;
+      post           = initial_post;
+      frozen         = new[code.cols * z];
       foreach (frozen[b]) frozen[b] = early && initial_frozen[b];
       visited      = new[code.rows];
       record_min1  = new[code.rows];
@@ -169,6 +179,7 @@ package nyl_cnu_tb_pkg;
       cnu_visit result;
       int       degree;
       int       first;
+      int       limit;
       int       q         [] [];
       int       mag       [] [];
       bit       read_sign [] [];
@@ -193,6 +204,7 @@ package nyl_cnu_tb_pkg;
       min2             = new[z];
       index            = new[z];
       parity           = new[z];
+      limit            = threshold[((iteration<Thresholds)?iteration : Thresholds)-1];
 
       // Read pass
       for (int j = 0; j < degree; j++) begin
@@ -247,11 +259,12 @@ package nyl_cnu_tb_pkg;
       // Write pass
       for (int j = 0; j < degree; j++) begin
         cnu_write write;
-        write        = new;
-        write.column = code.column[first+j];
-        write.post   = new[z];
-        write.frozen = new[z];
-        write.mask   = new[z];
+        write           = new;
+        write.column    = code.column[first+j];
+        write.post      = new[z];
+        write.frozen    = new[z];
+        write.mask      = new[z];
+        write.sign_mask = new[z];
         for (int lane = 0; lane < z; lane++) begin
           int b;
           int bank_lane;
@@ -267,14 +280,23 @@ package nyl_cnu_tb_pkg;
             edge_sign[first+j][lane]    = sign_of(message);
             edge_applied[first+j][lane] = 1'b1;
             write.mask[bank_lane]       = 1'b1;
+            write.sign_mask[lane]       = 1'b1;
             if (sign_of(updated) != read_sign[j][lane]) result.flip = 1'b1;
-          end else if (result.check[lane]) begin
-            frozen[b]                   = 1'b0;
-            edge_applied[first+j][lane] = 1'b0;
-            write.mask[bank_lane]       = 1'b1;
+            if (early && ed_enable && !result.check[lane] && magnitude_of(updated) >= limit) begin
+              frozen[b] = 1'b1;
+              write.freezes++;
+            end
           end else begin
+            // Frozen: the sign lane is written only to clear a set applied bit,
+            // or on the first visit of the layer
+            write.sign_mask[lane] = !visited[layer] || edge_applied[first+j][lane];
+            if (!write.sign_mask[lane]) write.sign_skips++;
             edge_applied[first+j][lane] = 1'b0;
-            write.mask[bank_lane]       = 1'b0;
+            write.mask[bank_lane] = result.check[lane];
+            if (result.check[lane]) begin
+              frozen[b] = 1'b0;
+              write.releases++;
+            end
           end
           write.post[bank_lane]   = post[b];
           write.frozen[bank_lane] = frozen[b];
