@@ -99,7 +99,7 @@ Write pass, for edges in order::
     if not frozen(b):
         Pnew = sat(Q + Rnew)
         P[b] = Pnew
-        sign(l, j, i) = sgn(Rnew), applied(l, j, i) = 1
+        sign(l, j, i) = parity XOR sgn(Q(j)), applied(l, j, i) = 1
         if early decision is on and check = 0 and |Pnew| >= threshold(iteration):
             frozen(b) = 1
         flip(j) = (sgn(Pnew) != read_sign(j))
@@ -160,17 +160,17 @@ last layer visit whose writes were committed.
 =================
 
 Early decision is enabled per job by ``ed_enable`` and applies only in builds
-that include it. The threshold of iteration t is ``threshold[min(t, 4) - 1]``
-from the job's four-entry table, so the last entry holds for every later
-iteration. A bit freezes in the write pass of a layer when its new posterior
+that include it. Iterations are numbered from 1. The threshold of iteration t
+is ``threshold[min(t, 4) - 1]`` from the job's four-entry table, so entry k
+serves iteration k + 1 and the last entry holds for every later iteration. A bit freezes in the write pass of a layer when its new posterior
 magnitude reaches the threshold and the layer's check is satisfied in its
 lane. It is released in the write pass of any layer whose check fails in its
 lane. While frozen, the bit enters every min search with magnitude 31 and its
 sign enters both parities, and neither its posterior nor its decision
 changes.
 
-The hardware writes a frozen lane's posterior only to release it, and writes
-a frozen lane's sign entry only where its applied bit must be cleared or on
-the first visit of the layer in the codeword, so every sign lane of a layer
-is written before it is used. These gates change the number of writes, never
+The hardware writes a frozen lane's posterior only to release it. It writes
+a frozen lane's sign entry only where its applied bit is still set, or on the
+first visit of the layer in the codeword, so every sign lane of a layer is
+written before it is used. These gates change the number of writes, never
 the result defined in section 4.

@@ -75,8 +75,8 @@ reset of the whole block.
 
 Reset empties the job queue and the completion queue, frees both posterior
 banks, clears every sticky error bit, the interrupt enables, the performance
-counters, the staged job descriptor, the tag fences and the valid bit of every
-code slot. The contents of the code table memories are not reset, so firmware
+counters, the staged job descriptor, ``CT_ADDR``, the tag fences and the
+valid bit of every code slot. The contents of the code table memories are not reset, so firmware
 must reload a code and set its valid bit before it submits a job. Jobs that
 were outstanding when reset was asserted never complete.
 
@@ -95,7 +95,10 @@ its first beat by the channel controller.
 ===============
 
 Registers are 32 bits wide at word-aligned byte offsets. A write must have all
-four strobes set. The access types used below are RO (read only), RW (read and
+four strobes set. A read returns the register as it stood in the setup phase
+of its transfer. Write checks and side effects take effect in the access
+phase, and ``pready`` is high in every access phase once the block is out of
+reset, so transfers have no wait states. The access types used below are RO (read only), RW (read and
 write), WO (write only, reads return zero), W1C (write one to clear) and WA
 (write action, the written data selects the action).
 
@@ -135,10 +138,11 @@ Offset     Name                 Access  Description
 0x11C      ``PERF_JOBS``        RO      Completion records pushed
 =========  ===================  ======  ===================================================
 
-A read of an unmapped offset, a write to an RO register or an unmapped
-offset, and a write with a strobe clear all complete with ``pslverr`` set and
-set ``ERR_STATUS.BAD_ACCESS``. They change nothing else. ``pprot`` is
-ignored.
+A read of an unmapped or unaligned offset, a write to an RO register or an
+unmapped or unaligned offset, and a write with a strobe clear all complete
+with ``pslverr`` set and set ``ERR_STATUS.BAD_ACCESS``. They change nothing
+else. Reads of WO and WA registers return zero without an error. ``pprot``
+is ignored.
 
 4.1 Identification and limits
 -----------------------------
@@ -174,7 +178,7 @@ JOB_CFG   15:8     ``limit``         Iteration limit, 0 to 255
 JOB_CFG   19:16    ``stall_window``  Stall window in iterations, 0 disables
 JOB_LLR0  8k+7:8k  ``llr[k]``        LLR table entry k, k = 0 to 3, two's complement
 JOB_LLR1  8k+7:8k  ``llr[k+4]``      LLR table entry k + 4
-JOB_THR   8k+6:8k  ``threshold[k]``  Early-decision threshold of iteration k, 0 to 127
+JOB_THR   8k+6:8k  ``threshold[k]``  Early-decision threshold of iteration k + 1, 0 to 127
 ========  =======  ================  =================================================
 
 A write of a tag to ``SUBMIT`` bits 7:0 submits the staged descriptor with
@@ -256,22 +260,22 @@ The sticky error bits of ``ERR_STATUS`` are given in the table below. A bit
 is cleared by writing one to it. A clear and a new event in the same cycle
 leave the bit set.
 
-====  =================  ========================================================
-Bit   Name               Set when
-====  =================  ========================================================
-0     ``SUBMIT_FULL``    A submit found 16 jobs outstanding
-1     ``SUBMIT_TAG``     A submit named an outstanding tag
-2     ``SUBMIT_CODE``    A submit named a code slot that is not valid
-3     ``SUBMIT_FEATURE`` A submit asked for a plane count or option not built
-4     ``SUBMIT_FENCED``  A submit named a fenced tag
-5     ``CODE_LOCKED``    A code write was refused because of the slot state
-6     ``CODE_HEADER``    A valid bit was set on a header out of range
-7     ``BAD_ACCESS``     Unmapped offset, RO write or partial strobe
-8     ``UNKNOWN_FRAME``  An input frame matched no waiting job and was dropped
-9     ``ABORT_MISS``     An abort named no outstanding job
-10    ``LATE_ABORT``     An abort arrived after the job's TLAST beat was presented
-11    ``POP_EMPTY``      A pop found the completion queue empty
-====  =================  ========================================================
+====  ===================  ========================================================
+Bit   Name                 Set when
+====  ===================  ========================================================
+0     ``SUBMIT_FULL``      A submit found 16 jobs outstanding
+1     ``SUBMIT_TAG``       A submit named an outstanding tag
+2     ``SUBMIT_CODE``      A submit named a code slot that is not valid
+3     ``SUBMIT_FEATURE``   A submit asked for a plane count or option not built
+4     ``SUBMIT_FENCED``    A submit named a fenced tag
+5     ``CODE_LOCKED``      A code write was refused because of the slot state
+6     ``CODE_HEADER``      A valid bit was set on a header out of range
+7     ``BAD_ACCESS``       Unmapped offset, RO write or partial strobe
+8     ``UNKNOWN_FRAME``    An input frame matched no waiting job and was dropped
+9     ``ABORT_MISS``       An abort named no outstanding job
+10    ``LATE_ABORT``       An abort arrived after the job's TLAST beat was presented
+11    ``POP_EMPTY``        A pop found the completion queue empty
+====  ===================  ========================================================
 
 4.6 Code slots
 --------------
@@ -301,7 +305,8 @@ parity columns.
 copies of the code table and then increments the entry index.
 
 A write to ``CT_DATA`` or ``CODE_DEG`` is accepted only while the slot's
-valid bit is clear, and an entry index of 800 or more is refused. A write to
+valid bit is clear (otherwise ``CODE_LOCKED``), and a ``CT_DATA`` write with
+an entry index of 800 or more is refused with ``CODE_HEADER``. A write to
 ``CODE_CFG`` is refused while any outstanding job uses the slot, whatever the
 data. A write to ``CODE_CFG`` that sets the valid bit is refused when ``rows``
 or ``cols`` is out of range or any of the first ``rows`` degrees is out of
@@ -318,8 +323,9 @@ rules can decode wrongly but never hangs the block.
 
 The counters are 32 bits wide and wrap. A write with bit 0 set to
 ``PERF_CTRL`` clears all of them. ``PERF_BUSY`` counts the cycles in which the
-core holds a codeword, from the cycle it takes the bank to the cycle it hands
-the bank on. ``PERF_USEFUL`` counts circulant reads that belong to a layer
+core holds a codeword that it decodes, from the cycle after it takes the bank
+to the cycle it hands the bank on. Tokens passed through without decoding do
+not count. ``PERF_USEFUL`` counts circulant reads that belong to a layer
 whose writes commit. ``PERF_STALL`` counts cycles in which a read was ready but
 held by a read-after-write hazard. ``PERF_POST_WR`` and ``PERF_SIGN_WR`` count
 lanes written in the posterior banks by the core and in the sign memory.
@@ -361,8 +367,9 @@ converged (zero syndrome) and the CRC matches.
 
 A frame is streamed for the statuses SUCCESS, CRC_FAIL, LIMIT and STALL. No
 frame is streamed for ABORTED, PARITY_ERROR and INPUT_ERROR, except when the
-frame had already started. Such a frame is closed early: the next beat is
-presented as the TLAST beat with zero data and the pass flag clear. A beat
+frame had already started, which means that at least one of its beats has
+been presented. Such a frame is closed early: the next beat is presented as
+the TLAST beat with zero data and the pass flag clear. A beat
 that has been presented never changes. ``nyl_out`` checks parity before a beat
 is presented, so a corrupted word is never sent as data.
 
@@ -398,8 +405,11 @@ A frame whose length is wrong (TLAST before n * p beats, or no TLAST on beat
 n * p) ends its job with INPUT_ERROR. The rest of the frame is discarded up to
 its TLAST beat, so the next frame starts clean.
 
-``s_axis_tready`` is low while no job is waiting, except that a frame whose
-first beat carries a fenced tag is accepted and discarded at any time.
+Between frames, ``s_axis_tready`` is low while no job is waiting, except that
+a frame whose first beat carries a fenced tag is accepted and discarded at any
+time. The beats of a frame that has started are always accepted. A discarded
+frame with a fenced tag also sets ``UNKNOWN_FRAME``, which firmware that
+fenced the tag can expect.
 
 6.3 Tag fences
 --------------
@@ -426,10 +436,13 @@ LOADING    Completes ABORTED. The rest of the frame is discarded.
 READY      Completes ABORTED without entering the core.
 DECODING   Stops at the next layer boundary. The bank is released after the
            core drains. Completes ABORTED.
-OUTPUT     Before the TLAST beat is presented, the frame closes early and the
-           job completes ABORTED. After it, the abort is too late: the job
-           completes with its decode status, which agrees with the pass flag
-           already streamed, and ``LATE_ABORT`` is set.
+OUTPUT     Before the TLAST beat is presented, the frame closes early (or
+           is not sent, when no beat was presented yet) and the job
+           completes ABORTED. After it, including while the completion waits
+           for queue space, the abort is too late: the job completes with
+           its decode status, which agrees with the pass flag already
+           streamed, and ``LATE_ABORT`` is set. A job that ends
+           INPUT_ERROR or PARITY_ERROR keeps that status.
 DONE       The job is no longer outstanding. ``ABORT_MISS`` is set.
 =========  ===================================================================
 
@@ -454,6 +467,11 @@ Abort in the cycle the job's completion is pushed           The job is DONE, ``A
 Abort of a job in OUTPUT in the cycle its TLAST is shown    Too late, ``LATE_ABORT``, decode status kept
 Two frames for one waiting tag                              The first loads the job, the second is discarded
 ``ERR_STATUS`` clear in the cycle its bit is set again      The bit stays set
+Submit in the cycle a frame clears the tag's fence          Refused, ``SUBMIT_FENCED`` (fences as at cycle start)
+``CODE_CFG`` write in the cycle the slot's last job ends    The completion is seen first, so the write is accepted
+Fence set and cleared for one tag in the same cycle         The tag stays fenced
+Abort of a QUEUED job in the cycle ``nyl_ingest`` takes it  Treated as LOADING, so the tag is not fenced
+``TAG_RELEASE`` while the fenced job is still outstanding   The fence is removed
 ==========================================================  =========================================================
 
 6.6 Parity errors

@@ -16,8 +16,8 @@ flows from ``nyl_jobq`` to ``nyl_ingest``. From there a bank token, which names
 one of the two posterior banks and carries the job, flows to the core and on
 to ``nyl_out``, which pushes the completion record back into ``nyl_jobq`` and
 returns the bank to ``nyl_ingest``. The core is ``nyl_core``, a wrapper around
-``nyl_sched``, ``nyl_cnu``, ``nyl_term`` and, in builds with early decision,
-``nyl_edec``.
+``nyl_sched``, ``nyl_cnu`` and ``nyl_term``. In builds with early decision,
+``nyl_edec`` sits in the write pass of ``nyl_cnu``.
 
 The units and helpers are listed in the table below.
 
@@ -65,18 +65,23 @@ ASAP7 macros.
 
 The memories are given in the table below, for Z = 256.
 
-=================  =====  ==============================  ==========  =================
-Memory             Depth  Word                            Granule     Wrapper
-=================  =====  ==============================  ==========  =================
-Posterior bank x2  152    256 lanes x (frozen, P)         one lane    ``nyl_ram_1r1w``
-Sign memory        800    256 lanes x (applied, sign)     one lane    ``nyl_ram_1r1w``
-Magnitude memory   20     256 lanes x (min1, min2, index) eight lanes ``nyl_ram_1p``
-Q FIFO             80     256 lanes x (frozen, sign, Q)   whole word  ``nyl_ram_1r1w``
-Code table x2      3,200  column, shift                   one entry   ``nyl_ram_1r1w``
-=================  =====  ==============================  ==========  =================
+=================  =====  ================================  ===========  =================
+Memory             Depth  Word                              Granule      Wrapper
+=================  =====  ================================  ===========  =================
+Posterior bank x2  152    256 lanes x (frozen, P)           one lane     ``nyl_ram_1r1w``
+Sign memory        800    256 lanes x (applied, sign)       one lane     ``nyl_ram_1r1w``
+Magnitude memory   20     256 lanes x (min1, min2, index)   eight lanes  ``nyl_ram_1p``
+Q FIFO             80     256 lanes x (applied, frozen,     whole word   ``nyl_ram_1r1w``
+                          sign, Q) and the entry fields
+Code table x2      3,200  column, shift                     one entry    ``nyl_ram_1r1w``
+=================  =====  ================================  ===========  =================
 
-The frozen bit of the posterior lane and the applied bit of the sign lane are
-stored only in builds with early decision.
+The frozen bit of the posterior lane, the applied bit of the sign lane and
+the applied and frozen bits of the Q FIFO lane are stored only in builds with
+early decision. The Q FIFO word also holds the entry fields of its operation
+(column, shift, position, edge, layer sequence, last and void flags). The
+Q FIFO lane carries the applied bit read in the read pass, so the write pass
+knows whether a frozen lane's sign entry must be written to clear it.
 
 No word is read with its parity checked before it was written for its current
 use. ``nyl_ingest`` writes every posterior word of a codeword before any
@@ -103,18 +108,18 @@ jobs ahead of it.
 
 The token fields are set as given in the table below.
 
-=============  ===========================  ====================================================
-Field          Set by                       Meaning
-=============  ===========================  ====================================================
-``job``        ``nyl_ingest``               Queue slot and descriptor
-``bank``       ``nyl_ingest``               Bank index
-``loaded``     ``nyl_ingest``               The bank holds the job's frame
-``clean``      ``nyl_ingest``               Initial syndrome zero
-``status``     each unit                    StSuccess while nothing failed, or the final status
-``mem``        unit that saw parity error   Failing memory
-``iterations`` ``nyl_core``                 Iterations used
-``unsat``      ``nyl_ingest``, then core    Initial, then final unsatisfied-check count
-=============  ===========================  ====================================================
+==============  ===========================  ====================================================
+Field           Set by                       Meaning
+==============  ===========================  ====================================================
+``job``         ``nyl_ingest``               Queue slot and descriptor
+``bank``        ``nyl_ingest``               Bank index
+``loaded``      ``nyl_ingest``               The bank holds the job's frame
+``clean``       ``nyl_ingest``               Initial syndrome zero
+``status``      each unit                    StSuccess while nothing failed, or the final status
+``mem``         unit that saw parity error   Failing memory
+``iterations``  ``nyl_core``                 Iterations used
+``unsat``       ``nyl_ingest``, then core    Initial, then final unsatisfied-check count
+==============  ===========================  ====================================================
 
 The core decodes a token when it is loaded, not clean, its status is
 StSuccess, its abort flag is clear and its limit is not zero. Otherwise it
@@ -129,49 +134,49 @@ StCrcFail when the CRC does not match.
 The signals between units are given in the table below. Names follow
 ``source_destination_meaning``.
 
-==================================  =====================  ==============================================
-Signal                              Type                   Meaning
-==================================  =====================  ==============================================
-``jobq_ingest_job_valid``           logic                  Oldest job not yet taken
-``jobq_ingest_job``                 ``nyl_job_t``
-``ingest_jobq_job_ready``           logic                  Taken
-``ingest_jobq_lookup_tag``          ``[TagW]``             Tag of the frame at the input
-``jobq_ingest_tag_waiting``         logic                  That tag is QUEUED, not taken, not aborted
-``jobq_ingest_tag_fenced``          logic                  That tag is fenced
-``ingest_jobq_fence_set_valid``     logic                  Fence ``ingest_jobq_fence_set_tag``
-``ingest_jobq_fence_set_tag``       ``[TagW]``
-``ingest_jobq_fence_clear_valid``   logic                  Unfence ``ingest_jobq_fence_clear_tag``
-``ingest_jobq_fence_clear_tag``     ``[TagW]``
-``ingest_jobq_unknown_frame``       logic                  Pulse, sets ``UNKNOWN_FRAME``
-``jobq_abort``                      ``[QueueDepth]``       Abort flag per queue slot
-``jobq_code_hdr``                   ``nyl_code_hdr_t [4]`` Code slot headers
-``jobq_ct_wr_valid``                logic                  Code table write, both copies
-``jobq_ct_wr_addr``                 ``nyl_ct_addr_t``
-``jobq_ct_wr_data``                 ``nyl_ct_entry_t``
-``ingest_ct_rd_en``, ``_addr``      logic, ``nyl_ct_addr_t``  Copy B read
-``ct_ingest_rd_data``, ``_perr``    ``nyl_ct_entry_t``, logic
-``core_ct_rd_en``, ``_addr``        logic, ``nyl_ct_addr_t``  Copy A read
-``ct_core_rd_data``, ``_perr``      ``nyl_ct_entry_t``, logic
-``ingest_banks_claim_valid``        logic                  Bank ``ingest_banks_claim_bank`` FREE to LOADING
-``ingest_banks_claim_bank``         logic
-``ingest_banks_*``                  see 3.3                Bank port of ``nyl_ingest``
-``core_banks_*``                    see 3.3                Bank port of the core
-``out_banks_*``                     see 3.3                Bank port of ``nyl_out``
-``ingest_core_tok_valid``           logic                  Token handshake
-``ingest_core_tok``                 ``nyl_token_t``
-``core_ingest_tok_ready``           logic
-``core_out_tok_valid``              logic                  Token handshake
-``core_out_tok``                    ``nyl_token_t``
-``out_core_tok_ready``              logic
-``out_ingest_release_valid``        logic                  Bank ``out_ingest_release_bank`` is FREE
-``out_ingest_release_bank``         logic
-``out_jobq_cpl_valid``              logic                  Completion handshake
-``out_jobq_cpl``                    ``nyl_cpl_t``
-``out_jobq_cpl_slot``               ``[SlotW]``            Queue slot of the completing job
-``out_jobq_cpl_late_abort``         logic                  Sets ``LATE_ABORT`` with the completion
-``jobq_out_cpl_ready``              logic                  Completion queue not full
-``core_jobq_perf``                  ``nyl_perf_t``         Per-cycle counter events
-==================================  =====================  ==============================================
+=================================  ========================================  ================================================
+Signal                             Type                                      Meaning
+=================================  ========================================  ================================================
+``jobq_ingest_job_valid``          logic                                     Oldest job not yet taken
+``jobq_ingest_job``                ``nyl_job_t``
+``ingest_jobq_job_ready``          logic                                     Taken
+``ingest_jobq_lookup_tag``         ``[TagW]``                                Tag of the frame at the input
+``jobq_ingest_tag_waiting``        logic                                     That tag is QUEUED, not taken, not aborted
+``jobq_ingest_tag_fenced``         logic                                     That tag is fenced
+``ingest_jobq_fence_set_valid``    logic                                     Fence ``ingest_jobq_fence_set_tag``
+``ingest_jobq_fence_set_tag``      ``[TagW]``
+``ingest_jobq_fence_clear_valid``  logic                                     Unfence ``ingest_jobq_fence_clear_tag``
+``ingest_jobq_fence_clear_tag``    ``[TagW]``
+``ingest_jobq_unknown_frame``      logic                                     Pulse, sets ``UNKNOWN_FRAME``
+``jobq_abort``                     ``[QueueDepth]``                          Abort flag per queue slot
+``jobq_code_hdr``                  ``nyl_code_hdr_t [4]`` Code slot headers
+``jobq_ct_wr_valid``               logic                                     Code table write, both copies
+``jobq_ct_wr_addr``                ``nyl_ct_addr_t``
+``jobq_ct_wr_data``                ``nyl_ct_entry_t``
+``ingest_ct_rd_en``, ``_addr``     logic, ``nyl_ct_addr_t``                  Copy B read
+``ct_ingest_rd_data``, ``_perr``   ``nyl_ct_entry_t``, logic
+``core_ct_rd_en``, ``_addr``       logic, ``nyl_ct_addr_t``                  Copy A read
+``ct_core_rd_data``, ``_perr``     ``nyl_ct_entry_t``, logic
+``ingest_banks_claim_valid``       logic                                     Bank ``ingest_banks_claim_bank`` FREE to LOADING
+``ingest_banks_claim_bank``        logic
+``ingest_banks_*``                 see 3.3                                   Bank port of ``nyl_ingest``
+``core_banks_*``                   see 3.3                                   Bank port of the core
+``out_banks_*``                    see 3.3                                   Bank port of ``nyl_out``
+``ingest_core_tok_valid``          logic                                     Token handshake
+``ingest_core_tok``                ``nyl_token_t``
+``core_ingest_tok_ready``          logic
+``core_out_tok_valid``             logic                                     Token handshake
+``core_out_tok``                   ``nyl_token_t``
+``out_core_tok_ready``             logic
+``out_ingest_release_valid``       logic                                     Bank ``out_ingest_release_bank`` is FREE
+``out_ingest_release_bank``        logic
+``out_jobq_cpl_valid``             logic                                     Completion handshake
+``out_jobq_cpl``                   ``nyl_cpl_t``
+``out_jobq_cpl_slot``              ``[SlotW]``                               Queue slot of the completing job
+``out_jobq_cpl_late_abort``        logic                                     Sets ``LATE_ABORT`` with the completion
+``jobq_out_cpl_ready``             logic                                     Completion queue not full
+``core_jobq_perf``                 ``nyl_perf_t``                            Per-cycle counter events
+=================================  ========================================  ================================================
 
 ``jobq_ingest_tag_waiting`` and ``jobq_ingest_tag_fenced`` are combinational
 lookups of ``ingest_jobq_lookup_tag`` over flops. ``nyl_jobq`` fences a tag
@@ -267,8 +272,8 @@ column issues and cleared when the write-pass slot of that read retires at
 ``w5``, whether it was written, masked or squashed. A cycle in which the next
 operation is held only by the scoreboard counts as a stall.
 
-``fresh`` is set on operations of the first iteration, when every layer is
-unvisited. ``void_op`` marks an operation issued only to complete a layer,
+Iterations are numbered from 1 in ``nyl_op_t.iteration``. ``fresh`` is set
+on operations of the first iteration, when every layer is unvisited. ``void_op`` marks an operation issued only to complete a layer,
 after a copy A parity error, with no bank read. ``seq`` counts layer visits
 modulo 16 and tells layers apart in the pipeline.
 
@@ -280,8 +285,9 @@ layer's check bits (end of the read pass) and its flip flag (end of the write
 pass). A verdict whose stop field is not ``StopNone`` ends the job after that
 layer. Its timing is the same for every layer, and a write of layer s + 1
 never commits before the verdict of layer s, because that verdict comes at
-most four cycles after the last ``w2`` of layer s while the first commit of
-layer s + 1 comes five cycles after its pop. The checker asserts this.
+most two cycles after the flip report of layer s, while the first commit of
+layer s + 1 comes at least four cycles after the last ``w2`` of layer s. The
+checker asserts that the verdict comes strictly before that commit.
 
 On a stop verdict ``nyl_sched`` stops issuing, and ``nyl_cnu`` squashes every
 write of a later layer. When ``nyl_cnu`` reports that no operation is left
@@ -325,12 +331,18 @@ Signal                        Type                     Meaning
 ``sched_term_start``          logic                    Pulse, a codeword starts decoding
 ``sched_term_token``          ``nyl_token_t``          Its token (limit, stall window, U0)
 ``sched_term_rows``           ``[RowW]``               Its code's block rows
+``sched_term_perr_valid``     logic                    Parity error in code table copy A
+``sched_term_abort``          logic                    Abort flag of the current job
 ``term_verdict_valid``        logic                    One verdict per layer visit
 ``term_verdict``              ``nyl_verdict_t``
 ``term_sched_iterations``     ``[IterW]``              Result, valid with the stop verdict
 ``term_sched_unsat``          ``[UnsatW]``
-``cnu_core_perf``             post, sign, mag lanes    Lanes written this cycle
-``sched_core_perf``           busy, useful, stall      Per-cycle events
+``term_sched_mem``            ``nyl_mem_e``            Failing memory with a parity stop
+``cnu_core_*_lanes``          ``[LaneCntW]``           Lanes written this cycle
+``cnu_core_useful``           logic                    A committed write-pass slot
+``sched_core_bank``           logic                    Bank of the current token
+``sched_core_busy``           logic                    The core holds a codeword it decodes
+``sched_core_stall``          logic                    Read held only by the scoreboard
 ============================  =======================  ================================================
 
 4.5 Check node unit
@@ -362,8 +374,11 @@ degree at least four, a layer's record is written long before the layer is
 read again.
 
 The posterior lane write mask is all ones without early decision. With early
-decision ``nyl_edec`` supplies the lane write masks and the new frozen bits at
-``w2``.
+decision ``nyl_edec`` decides the lane write masks, the new frozen bits and
+the applied bits at ``w2`` and registers them into ``w3``. The posterior mask
+and frozen bits pass through the inverse shifter with the posterior, and the
+sign mask stays in check-lane order. The Q FIFO entry also carries the
+operation's iteration and fresh flag for this decision.
 
 4.6 Termination
 ---------------

@@ -76,8 +76,9 @@ module nyl_ingest_checker
 
   logic                             check_active_q;
 
-  // Assertions are enabled from the first cycle after reset by a flop, so that
-  // the reset net is never sampled synchronously
+  // Assertions are enabled from the first cycle after reset by a flop. The
+  // reset net also disables them, because a flop that starts in reset with
+  // no falling edge keeps its random start value until the first clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_active_q <= 1'b0;
@@ -199,11 +200,11 @@ module nyl_ingest_checker
   // Input stream
   // ===========================================================================
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
   else $error("input TVALID dropped before its handshake");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     s_axis_tvalid && !s_axis_tready
       |=> $stable(
       s_axis_tdata
@@ -214,18 +215,18 @@ module nyl_ingest_checker
   ))
   else $error("input beat changed while waiting");
 
-  assert property (@(posedge clk) !check_active_q |-> !s_axis_tready)
+  assert property (@(posedge clk) !rst_n ##1 !check_active_q |-> !s_axis_tready)
   else $error("TREADY high in reset or in its first cycle after");
 
   // A frame starts only for a waiting job or a fenced tag
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     beat_handshake && !in_frame_q
       |-> $past(
       head_waiting || (jobq_ingest_tag_fenced && ingest_jobq_lookup_tag == s_axis_tid)
   ))
   else $error("frame accepted with no waiting job and no fence");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     (frame_state_q == FrameLoad) == (job_state_q == JobLoad))
   else $error("frame load and job load out of step");
 
@@ -233,15 +234,15 @@ module nyl_ingest_checker
   // Jobs and fences
   // ===========================================================================
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_jobq_job_ready |-> jobq_ingest_job_valid)
   else $error("job taken while none is offered");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_jobq_job_ready |-> taken_count_q != 2'd2)
   else $error("third job taken with two tokens outstanding");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_jobq_fence_set_valid
       |-> $past(
       take_flush
@@ -250,7 +251,7 @@ module nyl_ingest_checker
   ))
   else $error("fence set without a missing frame");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_jobq_fence_clear_valid
       |-> $past(
       discard_start && jobq_ingest_tag_fenced
@@ -259,7 +260,7 @@ module nyl_ingest_checker
   ))
   else $error("fence cleared without a discarded frame");
 
-  assert property (@(posedge clk) disable iff (!check_active_q) ingest_jobq_unknown_frame |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q) ingest_jobq_unknown_frame |-> $past(
       discard_start
   ))
   else $error("unknown frame reported without a discard");
@@ -268,45 +269,45 @@ module nyl_ingest_checker
   // Banks
   // ===========================================================================
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_banks_claim_valid == ingest_jobq_job_ready)
   else $error("bank claim not paired with a taken job");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_banks_claim_valid
       |-> free_q[ingest_banks_claim_bank] && ingest_banks_claim_bank == claim_expect_q)
   else $error("bank claimed out of turn or while busy");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     out_ingest_release_valid
       |-> !free_q[out_ingest_release_bank] && !owned_q[out_ingest_release_bank])
   else $error("release of a bank that was not handed on");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_banks_wr_en || ingest_banks_rd_en |-> owned_q[ingest_banks_bank])
   else $error("bank access outside the owned bank");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_banks_wr_en
       |-> &ingest_banks_wr_mask && !write_frozen_any && !write_floor_any
           && ingest_banks_wr_addr <= job_last_column_q)
   else $error("bank write with bad mask, lane or address");
 
   // The walk reads only after the last column is written and visible
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_banks_rd_en
       |-> !ingest_banks_wr_en && !$past(
       ingest_banks_wr_en
   ) && ingest_banks_rd_addr <= job_last_column_q)
   else $error("bank read overlaps the load or leaves the code");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_ct_rd_en
       |-> ingest_ct_rd_addr.code == job_code_q
           && (EdgeW + 1)'(ingest_ct_rd_addr.entry) < code_entries)
   else $error("code table read past the code");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     walk_cycles_q <= WalkCountW'(WalkBound))
   else $error("initial syndrome walk overran its bound");
 
@@ -314,38 +315,38 @@ module nyl_ingest_checker
   // Tokens
   // ===========================================================================
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_core_tok_valid && !core_ingest_tok_ready
       |=> ingest_core_tok_valid && $stable(
       ingest_core_tok
   ))
   else $error("token changed while waiting");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     token_handshake
       |-> ingest_core_tok.bank == token_expect_q && taken_count_q != '0
           && ingest_core_tok.job.slot == taken_slot_q[0])
   else $error("token out of bank or job order");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_core_tok_valid |-> ingest_core_tok.iterations == '0
       && (ingest_core_tok.loaded == (ingest_core_tok.status == StSuccess)))
   else $error("token iterations or loaded flag wrong");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_core_tok_valid && ingest_core_tok.loaded
       |-> ingest_core_tok.mem == MemNone
           && ingest_core_tok.clean == (ingest_core_tok.unsat == '0))
   else $error("loaded token fields inconsistent");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_core_tok_valid && !ingest_core_tok.loaded
       |-> !ingest_core_tok.clean && ingest_core_tok.unsat == '0
           && (ingest_core_tok.status == StAborted || ingest_core_tok.status == StInputError
               || ingest_core_tok.status == StParityError))
   else $error("unloaded token fields inconsistent");
 
-  assert property (@(posedge clk) disable iff (!check_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_core_tok_valid
       |-> (ingest_core_tok.status == StParityError)
           == (ingest_core_tok.mem == MemCodeB || ingest_core_tok.mem == MemPosterior))

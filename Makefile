@@ -1,0 +1,96 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, simulation and implementation targets
+# =============================================================================
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT  := $(abspath .)
+BUILD := $(ROOT)/build
+PYTHON ?= python3
+
+# -----------------------------------------------------------------------------
+# Shipped builds: name, lanes, early decision, soft input
+# -----------------------------------------------------------------------------
+
+BUILD_NAMES   := default no_ed no_soft minimal reduced
+default_FLAGS := 256 1 1
+no_ed_FLAGS   := 256 0 1
+no_soft_FLAGS := 256 1 0
+minimal_FLAGS := 256 0 0
+reduced_FLAGS := 32 1 1
+
+build_lanes = $(word 1,$($(1)_FLAGS))
+build_ed    = $(word 2,$($(1)_FLAGS))
+build_soft  = $(word 3,$($(1)_FLAGS))
+build_gen   = -GLanes=$(call build_lanes,$(1)) \
+              -GEarlyDecision=$(call build_ed,$(1)) \
+              -GSoftInput=$(call build_soft,$(1))
+
+.PHONY: all lint elab test check-tools clean
+all: lint elab test
+
+check-tools:
+	@for tool in verilator slang yosys $(PYTHON); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILD_NAMES))
+LINT_SLANG     := $(addprefix lint-slang-,$(BUILD_NAMES))
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+	@echo "lint: all builds clean"
+
+lint-verilator-%: check-tools
+	verilator --lint-only -Wall --top-module nyl_top -F rtl/nyl.f $(call build_gen,$*)
+
+# Waivers: a unique case keeps its default arm on purpose, to drive outputs
+# to known values when an unreachable state is reached; a width cast that a
+# parameter value needs is reported as useless for the other values.
+lint-slang-%: check-tools
+	slang --top nyl_top -F rtl/nyl.f $(call build_gen,$*) --error-limit 50 \
+	  -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+ELAB := $(addprefix elab-,$(BUILD_NAMES))
+
+elab: $(ELAB)
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+elab-%: check-tools
+	mkdir -p $(BUILD)/elab
+	NYL_LANES=$(call build_lanes,$*) NYL_ED=$(call build_ed,$*) NYL_SOFT=$(call build_soft,$*) \
+	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# =============================================================================
+# Simulation
+# =============================================================================
+
+include dv/sim.mk
+include dv/model/model.mk
+
+.PHONY: test-unit test-unit-cnu test-unit-sched
+
+# The test command: model self-check, unit tests of the hardest units and the
+# top-level list
+test: test-model test-unit
+	$(MAKE) test-top
+
+test-unit: test-unit-cnu test-unit-sched
+
+test-unit-cnu:
+	$(MAKE) -C dv/unit/cnu test
+
+test-unit-sched:
+	$(MAKE) -C dv/unit/sched test test-core
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,66 @@
+# =============================================================================
+# sim.mk
+# Top-level testbench builds and test lists
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Configurations: testbench parameters
+# -----------------------------------------------------------------------------
+
+SIM_CONFIGS := default minimal reduced
+default_SIM := -GLANES=256 -GED=1 -GSOFT=1
+minimal_SIM := -GLANES=256 -GED=0 -GSOFT=0
+reduced_SIM := -GLANES=32 -GED=1 -GSOFT=1
+
+SIM_DIR      := $(BUILD)/sim
+TEST_DIR     := $(BUILD)/test
+SIM_JOBS     ?= $(shell nproc)
+SIM_TIMEOUT  ?= 900
+LONG_TIMEOUT ?= 7200
+
+# Testbench and model warnings are waived in dv/tb/nyl_tb.vlt, so RTL warnings stay fatal
+SIM_FLAGS := --binary --timing --assert -j 0 --timescale 1ns/1ps --top-module nyl_tb \
+             -CFLAGS -O2
+
+SIM_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f \
+                          $(ROOT)/dv/tb/*.sv $(ROOT)/dv/tb/*.svh $(ROOT)/dv/tb/*.f \
+                          $(ROOT)/dv/tb/*.vlt $(ROOT)/dv/model/*.sv $(ROOT)/dv/model/*.svh) \
+               $(ROOT)/dv/sim.mk
+
+SIM_RUN := $(PYTHON) $(ROOT)/dv/tools/run_tests.py --sim-dir $(SIM_DIR) --cases \
+           $(ROOT)/dv/tests/cases --root $(ROOT) --jobs $(SIM_JOBS)
+
+.PHONY: sim-build test-top test-long sim-run
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+
+sim-build: $(foreach config,$(SIM_CONFIGS),$(SIM_DIR)/$(config)/Vnyl_tb)
+
+$(SIM_DIR)/%/Vnyl_tb: $(SIM_SOURCES)
+	mkdir -p $(SIM_DIR)/$*
+	verilator $(SIM_FLAGS) $($*_SIM) -Mdir $(SIM_DIR)/$* -o Vnyl_tb \
+	  $(ROOT)/dv/tb/nyl_tb.vlt -F $(ROOT)/rtl/nyl.f -F $(ROOT)/rtl/nyl_checkers.f \
+	  -F $(ROOT)/dv/tb/nyl_tb.f \
+	  > $(SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$*/build.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
+test-top: sim-build
+	$(SIM_RUN) --list $(ROOT)/dv/tests/ci.list --log-dir $(TEST_DIR) --timeout $(SIM_TIMEOUT)
+
+test-long: sim-build
+	$(SIM_RUN) --list $(ROOT)/dv/tests/long.list --log-dir $(TEST_DIR)/long \
+	  --timeout $(LONG_TIMEOUT)
+
+# One run, for example: make sim-run CFG=default TEST=abort SEED=3
+CFG  ?= default
+SEED ?= 1
+sim-run: $(SIM_DIR)/$(CFG)/Vnyl_tb
+	mkdir -p $(TEST_DIR)
+	cd $(ROOT) && $(SIM_DIR)/$(CFG)/Vnyl_tb +TEST=$(TEST) +SEED=$(SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +CASES=$(ROOT)/dv/tests/cases \
+	  | tee $(TEST_DIR)/$(CFG)_$(TEST)_$(SEED).log

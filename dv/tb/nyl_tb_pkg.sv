@@ -1,0 +1,1357 @@
+// =============================================================================
+// nyl_tb_pkg.sv
+// Bus models, scoreboard and test environment
+// =============================================================================
+
+package nyl_tb_pkg;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import nyl_model_pkg::*;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegCapability = 12'h004;
+  localparam bit [11:0] RegLimits = 12'h008;
+  localparam bit [11:0] RegJobCfg = 12'h010;
+  localparam bit [11:0] RegJobLlr0 = 12'h014;
+  localparam bit [11:0] RegJobLlr1 = 12'h018;
+  localparam bit [11:0] RegJobThr = 12'h01C;
+  localparam bit [11:0] RegSubmit = 12'h020;
+  localparam bit [11:0] RegQueueStatus = 12'h024;
+  localparam bit [11:0] RegAbort = 12'h028;
+  localparam bit [11:0] RegTagRelease = 12'h02C;
+  localparam bit [11:0] RegCplHead0 = 12'h030;
+  localparam bit [11:0] RegCplHead1 = 12'h034;
+  localparam bit [11:0] RegCplPop = 12'h038;
+  localparam bit [11:0] RegIrqStatus = 12'h040;
+  localparam bit [11:0] RegIrqEnable = 12'h044;
+  localparam bit [11:0] RegErrStatus = 12'h048;
+  localparam bit [11:0] RegCtAddr = 12'h050;
+  localparam bit [11:0] RegCtData = 12'h054;
+  localparam bit [11:0] RegCodeBase = 12'h080;
+  localparam bit [11:0] RegPerfCtrl = 12'h100;
+  localparam bit [11:0] RegPerfBusy = 12'h104;
+  localparam bit [11:0] RegPerfUseful = 12'h108;
+  localparam bit [11:0] RegPerfStall = 12'h10C;
+  localparam bit [11:0] RegPerfPostWr = 12'h110;
+  localparam bit [11:0] RegPerfSignWr = 12'h114;
+  localparam bit [11:0] RegPerfMagWr = 12'h118;
+  localparam bit [11:0] RegPerfJobs = 12'h11C;
+
+  localparam bit [31:0] IdValue = 32'h4E59_4C01;
+
+  // Sticky error bits
+  localparam int ErrSubmitFull = 0;
+  localparam int ErrSubmitTag = 1;
+  localparam int ErrSubmitCode = 2;
+  localparam int ErrSubmitFeature = 3;
+  localparam int ErrSubmitFenced = 4;
+  localparam int ErrCodeLocked = 5;
+  localparam int ErrCodeHeader = 6;
+  localparam int ErrBadAccess = 7;
+  localparam int ErrUnknownFrame = 8;
+  localparam int ErrAbortMiss = 9;
+  localparam int ErrLateAbort = 10;
+  localparam int ErrPopEmpty = 11;
+  localparam int NumErr = 12;
+
+  // Queue and code limits
+  localparam int JobDepth = 16;
+  localparam int CplDepth = 16;
+  localparam int NumSlots = 4;
+  localparam int TableDepth = 800;
+
+  localparam string ErrNames[NumErr] = '{
+      "SUBMIT_FULL",
+      "SUBMIT_TAG",
+      "SUBMIT_CODE",
+      "SUBMIT_FEATURE",
+      "SUBMIT_FENCED",
+      "CODE_LOCKED",
+      "CODE_HEADER",
+      "BAD_ACCESS",
+      "UNKNOWN_FRAME",
+      "ABORT_MISS",
+      "LATE_ABORT",
+      "POP_EMPTY"
+  };
+
+  function automatic bit [11:0] reg_code_cfg(int slot);
+    return RegCodeBase + 12'(32 * slot);
+  endfunction
+
+  function automatic bit [11:0] reg_code_deg(int slot, int word);
+    return RegCodeBase + 12'(32 * slot + 4 + 4 * word);
+  endfunction
+
+  function automatic string err_names(bit [31:0] bits);
+    string text;
+    text = "";
+    for (int index = 0; index < NumErr; index++)
+    if (bits[index]) text = {text, (text.len() != 0) ? " " : "", ErrNames[index]};
+    if (bits[31:NumErr] != 0) text = {text, $sformatf(" reserved 0x%0h", bits[31:NumErr])};
+    return (text.len() == 0) ? "none" : text;
+  endfunction
+
+  // ===========================================================================
+  // Run state
+  // ===========================================================================
+
+  longint unsigned cycle;
+  longint unsigned progress_cycle;
+  longint unsigned stall_limit = 200_000;
+  longint unsigned cycle_limit = 20_000_000;
+  int error_count;
+  int error_limit = 10;
+  bit finished;
+
+  function automatic void progress();
+    progress_cycle = cycle;
+  endfunction
+
+  function automatic void note(string message);
+    $display("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void finish_test();
+    if (finished) return;
+    finished = 1'b1;
+    if (error_count == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endfunction
+
+  function automatic void fail(string message);
+    error_count++;
+    $display("[%0d] ERROR %s", cycle, message);
+    if (error_count >= error_limit) begin
+      $display("[%0d] error limit reached", cycle);
+      finish_test();
+    end
+  endfunction
+
+  // ===========================================================================
+  // Payload checks, independent of the model
+  // ===========================================================================
+
+  bit [31:0] crc_table[256];
+  bit crc_table_ready;
+
+  // Byte-wise IEEE 802.3 CRC-32
+  function automatic bit [31:0] tb_crc32(byte unsigned data[$]);
+    bit [31:0] crc;
+    if (!crc_table_ready) begin
+      for (int index = 0; index < 256; index++) begin
+        crc = 32'(index);
+        repeat (8) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+        crc_table[index] = crc;
+      end
+      crc_table_ready = 1'b1;
+    end
+    crc = 32'hFFFF_FFFF;
+    foreach (data[index]) crc = (crc >> 8) ^ crc_table[(crc[7:0]^data[index])];
+    return ~crc;
+  endfunction
+
+  // Streamed information beats to payload bytes
+  function automatic void stream_bytes(int lanes_used, nyl_beat_t beats[$],
+                                       output byte unsigned bytes[$]);
+    bytes.delete();
+    for (int index = 0; index < beats.size() * lanes_used / 8; index++) begin
+      byte unsigned value;
+      for (int position = 0; position < 8; position++)
+      value[position] = beats[(index*8+position)/lanes_used][(index*8+position)%lanes_used];
+      bytes.push_back(value);
+    end
+  endfunction
+
+  function automatic bit stream_crc_ok(int lanes_used, nyl_beat_t beats[$]);
+    byte unsigned bytes[$];
+    bit [31:0] received;
+    stream_bytes(lanes_used, beats, bytes);
+    if (bytes.size() <= 4) return 1'b0;
+    received = {bytes[$], bytes[$-1], bytes[$-2], bytes[$-3]};
+    repeat (4) void'(bytes.pop_back());
+    return tb_crc32(bytes) == received;
+  endfunction
+
+  // ===========================================================================
+  // APB4 master
+  // ===========================================================================
+
+  class nyl_apb_bfm;
+
+    virtual nyl_apb_if vif;
+    semaphore key;
+    longint unsigned done_cycle;
+    int transfers;
+
+    function new(virtual nyl_apb_if vif_handle);
+      vif = vif_handle;
+      key = new(1);
+    endfunction
+
+    function void idle();
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= 1'b0;
+      vif.paddr   <= '0;
+      vif.pwdata  <= '0;
+      vif.pstrb   <= '0;
+      vif.pprot   <= '0;
+    endfunction
+
+    task transfer(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
+                  output bit [31:0] rdata, output bit slverr);
+      key.get();
+      @(posedge vif.clk);
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= write;
+      vif.paddr   <= addr;
+      vif.pwdata  <= write ? data : $urandom;
+      vif.pstrb   <= write ? strb : 4'h0;
+      vif.pprot   <= 3'($urandom);
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      rdata  = vif.prdata;
+      slverr = vif.pslverr;
+      if ($isunknown(vif.pslverr) || (!write && $isunknown(vif.prdata)))
+        fail($sformatf(
+             "APB %s of 0x%03h completed with unknown data or error", write ? "write" : "read", addr
+             ));
+      idle();
+      done_cycle = cycle;
+      transfers++;
+      key.put();
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data, output bit slverr, input bit [3:0] strb = 4'hF);
+      bit [31:0] unused;
+      transfer(1'b1, addr, data, strb, unused, slverr);
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+      transfer(1'b0, addr, '0, 4'h0, data, slverr);
+    endtask
+
+  endclass
+
+  // ===========================================================================
+  // Input stream source
+  // ===========================================================================
+
+  class nyl_in_frame;
+    int tid;
+    nyl_beat_t beats[$];
+    bit last[$];
+    // Hold before this beat until cleared
+    int hold_at = -1;
+    // Random TID on beats after the first
+    bit scramble_tid;
+    int accepted;
+    bit done;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+  endclass
+
+  class nyl_axis_source;
+
+    virtual nyl_axis_if vif;
+    nyl_in_frame frames[$];
+    int gap_percent;
+    bit hold;
+    int generation;
+    longint unsigned beats_accepted;
+    longint unsigned first_beat_cycle;
+    bit any_beat;
+
+    function new(virtual nyl_axis_if vif_handle);
+      vif = vif_handle;
+    endfunction
+
+    function void push(nyl_in_frame frame);
+      frames.push_back(frame);
+    endfunction
+
+    // Drop every queued frame and the one in flight
+    function void flush();
+      generation++;
+      frames.delete();
+      vif.tvalid <= 1'b0;
+    endfunction
+
+    function bit idle();
+      return frames.size() == 0;
+    endfunction
+
+    // Two nonblocking writes to one signal in one time step can lose the
+    // second after a timing resume in Verilator, so valid is written once per step.
+    task run();
+      vif.tdata <= '0;
+      vif.tlast <= 1'b0;
+      vif.tid   <= '0;
+      vif.tuser <= 1'b0;
+      forever begin
+        nyl_in_frame frame;
+        int frame_generation;
+        if (frames.size() == 0) begin
+          vif.tvalid <= 1'b0;
+          @(posedge vif.clk);
+          continue;
+        end
+        frame = frames[0];
+        frame_generation = generation;
+
+        for (int index = 0; index < frame.beats.size(); index++) begin
+          // Gaps and holds
+          while (frame_generation == generation && (hold || index == frame.hold_at ||
+                 (gap_percent != 0 && $urandom_range(
+              99
+          ) < gap_percent))) begin
+            vif.tvalid <= 1'b0;
+            @(posedge vif.clk);
+          end
+          if (frame_generation != generation) break;
+
+          // Present and wait for the handshake
+          vif.tvalid <= 1'b1;
+          vif.tdata  <= frame.beats[index];
+          vif.tlast  <= frame.last[index];
+          vif.tid    <= (index == 0 || !frame.scramble_tid) ? 8'(frame.tid) : 8'($urandom);
+          vif.tuser  <= 1'($urandom);
+          forever begin
+            @(posedge vif.clk);
+            if (frame_generation != generation || vif.tready === 1'b1) break;
+          end
+          if (frame_generation != generation) break;
+
+          // Accepted, valid drops only where a gap follows
+          if (index == 0) frame.first_cycle = cycle;
+          if (!any_beat) first_beat_cycle = cycle;
+          any_beat = 1'b1;
+          frame.accepted++;
+          beats_accepted++;
+          progress();
+        end
+
+        if (frame_generation == generation) begin
+          frame.done = 1'b1;
+          frame.last_cycle = cycle;
+          void'(frames.pop_front());
+        end
+      end
+    endtask
+
+  endclass
+
+  // ===========================================================================
+  // Output stream sink
+  // ===========================================================================
+
+  class nyl_out_frame;
+    int tid;
+    nyl_beat_t beats[$];
+    bit pass;
+    bit tid_changed;
+    bit user_early;
+    longint unsigned first_cycle;
+    longint unsigned end_cycle;
+  endclass
+
+  class nyl_axis_sink;
+
+    virtual nyl_axis_if vif;
+    int ready_percent = 100;
+    bit hold;
+    // Beats that may still be taken while credits are in use
+    bit use_credits;
+    int credits;
+    nyl_out_frame frames[$];
+    nyl_out_frame current;
+    // Beat shown in the last sampled cycle
+    bit shown_valid;
+    bit shown_last;
+    int shown_tid;
+    longint unsigned beats_taken;
+    longint unsigned frames_taken;
+
+    function new(virtual nyl_axis_if vif_handle);
+      vif = vif_handle;
+    endfunction
+
+    function void flush();
+      frames.delete();
+      current = null;
+      shown_valid = 1'b0;
+    endfunction
+
+    function bit mid_frame();
+      return current != null;
+    endfunction
+
+    task run();
+      vif.tready <= 1'b0;
+      forever begin
+        bit ready;
+        @(posedge vif.clk);
+
+        // Sample
+        shown_valid = vif.tvalid === 1'b1;
+        shown_last  = vif.tlast === 1'b1;
+        shown_tid   = int'(vif.tid);
+        if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+          if (current == null) begin
+            current = new();
+            current.tid = int'(vif.tid);
+            current.first_cycle = cycle;
+          end else if (int'(vif.tid) != current.tid) begin
+            current.tid_changed = 1'b1;
+          end
+          current.beats.push_back(vif.tdata);
+          if (!vif.tlast && vif.tuser) current.user_early = 1'b1;
+          beats_taken++;
+          if (use_credits && credits > 0) credits--;
+          progress();
+          if (vif.tlast) begin
+            current.pass = vif.tuser;
+            current.end_cycle = cycle;
+            frames.push_back(current);
+            frames_taken++;
+            current = null;
+          end
+        end
+
+        // Ready for the next cycle
+        if (hold) ready = 1'b0;
+        else if (use_credits) ready = credits > 0;
+        else if (ready_percent >= 100) ready = 1'b1;
+        else ready = $urandom_range(99) < ready_percent;
+        vif.tready <= ready;
+      end
+    endtask
+
+  endclass
+
+  // ===========================================================================
+  // Job and its expected outcome
+  // ===========================================================================
+
+  typedef enum int {
+    ExpectModel,
+    ExpectAborted,
+    ExpectInputError,
+    ExpectAnyAbort
+  } nyl_expect_e;
+
+  // Early-close rule of an aborted job
+  localparam int EarlyNone = -2;
+  localparam int EarlyAny = -1;
+
+  class nyl_job;
+    nyl_job_cfg cfg;
+    nyl_code code;
+    byte unsigned payload[$];
+    bit codeword[];
+    // Information part is an encoded payload with a good CRC
+    bit true_info;
+    bit must_crc_fail;
+    nyl_beat_t beats[$];
+    nyl_result result;
+    nyl_expect_e expect_kind;
+    int early_beats;
+    string label;
+    // Observed
+    bit completed;
+    int status;
+    bit late;
+    longint unsigned submit_cycle;
+    longint unsigned complete_cycle;
+    longint unsigned frame_end_cycle;
+    nyl_in_frame in_frame;
+
+    function new();
+      cfg = new();
+      expect_kind = ExpectModel;
+      early_beats = EarlyNone;
+      label = "";
+    endfunction
+
+    function string describe();
+      string text;
+      text = $sformatf("tag %0d %s", cfg.tag, label);
+      if (result != null) text = {text, " model ", result.describe()};
+      return text;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Scoreboard and completion poller
+  // ===========================================================================
+
+  class nyl_scoreboard;
+
+    nyl_apb_bfm apb;
+    nyl_axis_sink sink;
+    nyl_job pending[$];
+    nyl_job done[$];
+    bit polling;
+    bit poll_busy;
+    int poll_gap = 8;
+    // Tight polling, for cycle measurements
+    bit eager;
+    // LATE_ABORT seen on a job whose abort timing was free
+    bit late_seen;
+    longint unsigned frame_wait = 400;
+    // Scenario counts
+    int status_seen[8];
+    int early_closes;
+
+    function new(nyl_apb_bfm apb_handle, nyl_axis_sink sink_handle);
+      apb  = apb_handle;
+      sink = sink_handle;
+    endfunction
+
+    function void expect_job(nyl_job job);
+      pending.push_back(job);
+    endfunction
+
+    function bit outstanding_tag(int tag);
+      foreach (pending[index]) if (pending[index].cfg.tag == tag) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function nyl_job find(int tag);
+      foreach (pending[index]) if (pending[index].cfg.tag == tag) return pending[index];
+      return null;
+    endfunction
+
+    task stop();
+      polling = 1'b0;
+      while (poll_busy) @(posedge apb.vif.clk);
+    endtask
+
+    task run();
+      forever begin
+        bit [31:0] head0;
+        bit [31:0] head1;
+        bit [31:0] unused;
+        bit slverr;
+        longint unsigned seen;
+        if (!polling) begin
+          @(posedge apb.vif.clk);
+          continue;
+        end
+        poll_busy = 1'b1;
+        apb.read(RegCplHead0, head0, slverr);
+        seen = cycle;
+        if (slverr) fail("CPL_HEAD0 read refused");
+        if (head0[31]) begin
+          apb.read(RegCplHead1, head1, slverr);
+          if (slverr) fail("CPL_HEAD1 read refused");
+          apb.write(RegCplPop, $urandom, slverr);
+          if (slverr) fail("pop of a non-empty completion queue refused");
+          progress();
+          check(head0, head1, seen);
+        end
+        poll_busy = 1'b0;
+        if (!head0[31] && !eager) repeat ($urandom_range(poll_gap)) @(posedge apb.vif.clk);
+      end
+    endtask
+
+    // Next output frame of a tag, waiting a little when it is still streaming
+    task take_frame(int tag, bit required, longint unsigned seen, output nyl_out_frame frame);
+      longint unsigned deadline;
+      frame = null;
+      deadline = cycle + frame_wait;
+      while (cycle < deadline) begin
+        if (sink.frames.size() != 0) begin
+          if (sink.frames[0].tid == tag) frame = sink.frames.pop_front();
+          break;
+        end
+        if (!required && !(sink.current != null && sink.current.tid == tag)) break;
+        @(posedge apb.vif.clk);
+      end
+      if (frame != null && frame.end_cycle > seen)
+        fail($sformatf(
+             "tag %0d: completion visible at cycle %0d, before its frame ended at %0d",
+             tag,
+             seen,
+             frame.end_cycle
+             ));
+    endtask
+
+    task check(bit [31:0] head0, bit [31:0] head1, longint unsigned seen);
+      nyl_job job;
+      nyl_out_frame frame;
+      int tag;
+      int status;
+      int memory;
+      int iterations;
+      int unsat;
+      bit full;
+      tag        = int'(head0[7:0]);
+      status     = int'(head0[10:8]);
+      memory     = int'(head0[14:12]);
+      iterations = int'(head0[23:16]);
+      unsat      = int'(head1[12:0]);
+      note($sformatf(
+           "completion tag %0d status %0d iterations %0d unsat %0d memory %0d",
+           tag,
+           status,
+           iterations,
+           unsat,
+           memory
+           ));
+      if (pending.size() == 0) begin
+        fail($sformatf("completion of tag %0d with no job outstanding", tag));
+        return;
+      end
+      job = pending.pop_front();
+      job.completed = 1'b1;
+      job.status = status;
+      status_seen[status[2:0]]++;
+      job.complete_cycle = seen;
+      done.push_back(job);
+      if (tag != job.cfg.tag) begin
+        fail($sformatf(
+             "completion of tag %0d, expected tag %0d next (%s)", tag, job.cfg.tag, job.describe()
+             ));
+        return;
+      end
+
+      case (job.expect_kind)
+        ExpectModel: begin
+          expect_fields(job, int'(job.result.status), job.result.iterations, job.result.unsat,
+                        status, iterations, unsat, memory);
+          full = 1'b1;
+        end
+        ExpectInputError: begin
+          expect_fields(job, int'(DecInputError), 0, 0, status, iterations, unsat, memory);
+          full = 1'b0;
+        end
+        ExpectAborted: begin
+          expect_fields(job, int'(DecAborted), 0, 0, status, iterations, unsat, memory);
+          full = 1'b0;
+        end
+        default: begin
+          // Abort with free timing, either aborted or too late with the decode status
+          if (status == int'(DecAborted)) begin
+            expect_fields(job, int'(DecAborted), 0, 0, status, iterations, unsat, memory);
+            full = 1'b0;
+          end else begin
+            expect_fields(job, int'(job.result.status), job.result.iterations, job.result.unsat,
+                          status, iterations, unsat, memory);
+            full = 1'b1;
+            job.late = 1'b1;
+            late_seen = 1'b1;
+          end
+        end
+      endcase
+
+      // Output frame
+      if (full) begin
+        take_frame(tag, 1'b1, seen, frame);
+        if (frame == null) fail($sformatf("no output frame for %s", job.describe()));
+        else check_full_frame(job, frame, status);
+      end else begin
+        take_frame(tag, job.expect_kind != ExpectInputError && job.early_beats >= 0, seen, frame);
+        if (frame != null) begin
+          if (job.expect_kind == ExpectInputError || job.early_beats == EarlyNone)
+            fail($sformatf(
+                 "output frame of %0d beats for a job with no output (%s)",
+                 frame.beats.size(),
+                 job.describe()
+                 ));
+          else check_early_frame(job, frame);
+        end else if (job.early_beats >= 0) begin
+          fail($sformatf("no early-closed frame for %s", job.describe()));
+        end
+      end
+    endtask
+
+    function void expect_fields(nyl_job job, int status, int iterations, int unsat, int got_status,
+                                int got_iterations, int got_unsat, int got_memory);
+      if (got_status != status || got_iterations != iterations || got_unsat != unsat ||
+          got_memory != 0)
+        fail($sformatf(
+             "tag %0d: completion status %0d iterations %0d unsat %0d memory %0d, expected status %0d iterations %0d unsat %0d memory 0 (%s)",
+             job.cfg.tag,
+             got_status,
+             got_iterations,
+             got_unsat,
+             got_memory,
+             status,
+             iterations,
+             unsat,
+             job.describe()
+             ));
+    endfunction
+
+    function void check_frame_shape(nyl_job job, nyl_out_frame frame);
+      if (frame.tid_changed) fail($sformatf("tag %0d: TID changed inside a frame", job.cfg.tag));
+      if (frame.user_early)
+        fail($sformatf("tag %0d: TUSER set on a beat before TLAST", job.cfg.tag));
+    endfunction
+
+    function void check_full_frame(nyl_job job, nyl_out_frame frame, int status);
+      int columns;
+      int wrong;
+      nyl_beat_t info[$];
+      columns = job.code.info_cols();
+      job.frame_end_cycle = frame.end_cycle;
+      check_frame_shape(job, frame);
+      if (frame.beats.size() != columns) begin
+        fail($sformatf(
+             "tag %0d: frame of %0d beats, expected %0d", job.cfg.tag, frame.beats.size(), columns
+             ));
+        return;
+      end
+      wrong = 0;
+      foreach (frame.beats[column])
+      if (frame.beats[column] != job.result.payload[column]) begin
+        if (wrong < 3)
+          fail($sformatf(
+               "tag %0d: beat %0d differs from the model in %0d lanes",
+               job.cfg.tag,
+               column,
+               nyl_popcount(
+                   frame.beats[column] ^ job.result.payload[column]
+               )
+               ));
+        wrong++;
+      end
+      if (frame.pass != job.result.pass)
+        fail($sformatf("tag %0d: pass flag %0d, model %0d", job.cfg.tag, frame.pass, job.result.pass
+             ));
+      if (frame.pass && status != int'(DecSuccess))
+        fail($sformatf("tag %0d: pass flag set with status %0d", job.cfg.tag, status));
+      if (status == int'(DecSuccess) && !frame.pass)
+        fail($sformatf("tag %0d: SUCCESS without the pass flag", job.cfg.tag));
+      if (job.must_crc_fail && (status != int'(DecCrcFail) || frame.pass))
+        fail($sformatf(
+             "tag %0d: crafted miscorrection ended status %0d pass %0d, not CRC_FAIL",
+             job.cfg.tag,
+             status,
+             frame.pass
+             ));
+
+      // Success invariant, on the streamed bits
+      if (status == int'(DecSuccess) || frame.pass) begin
+        if (!stream_crc_ok(job.code.z, frame.beats))
+          fail($sformatf("tag %0d: success with a CRC that does not match the stream", job.cfg.tag
+               ));
+        if (nyl_syndrome_weight(job.code, job.result.hard) != 0)
+          fail($sformatf("tag %0d: success but the decoded word has a nonzero syndrome", job.cfg.tag
+               ));
+        nyl_bits_to_beats(job.code, job.result.hard, 0, columns, info);
+        foreach (info[column])
+        if (info[column] != frame.beats[column]) begin
+          fail($sformatf(
+               "tag %0d: stream differs from the decoded word at beat %0d", job.cfg.tag, column));
+          break;
+        end
+        if (job.true_info) begin
+          nyl_bits_to_beats(job.code, job.codeword, 0, columns, info);
+          foreach (info[column])
+          if (info[column] != frame.beats[column]) begin
+            fail($sformatf("tag %0d: success with a payload that was not written", job.cfg.tag));
+            break;
+          end
+        end
+      end
+    endfunction
+
+    function void check_early_frame(nyl_job job, nyl_out_frame frame);
+      int real_beats;
+      early_closes++;
+      check_frame_shape(job, frame);
+      real_beats = frame.beats.size() - 1;
+      if (frame.beats.size() > job.code.info_cols())
+        fail($sformatf("tag %0d: early-closed frame of %0d beats", job.cfg.tag, frame.beats.size()
+             ));
+      if (job.early_beats >= 0 && real_beats != job.early_beats)
+        fail($sformatf(
+             "tag %0d: early close after %0d beats, expected %0d",
+             job.cfg.tag,
+             real_beats,
+             job.early_beats
+             ));
+      if (frame.beats[$] != '0 || frame.pass)
+        fail($sformatf("tag %0d: closing beat carries data or the pass flag", job.cfg.tag));
+      for (int column = 0; column < real_beats && column < job.code.info_cols(); column++)
+      if (frame.beats[column] != job.result.payload[column]) begin
+        fail($sformatf(
+             "tag %0d: early-closed frame beat %0d differs from the model", job.cfg.tag, column));
+        break;
+      end
+    endfunction
+
+  endclass
+
+  // ===========================================================================
+  // Test environment
+  // ===========================================================================
+
+  class nyl_env;
+
+    virtual nyl_ctrl_if ctrl;
+    nyl_apb_bfm apb;
+    nyl_axis_source source;
+    nyl_axis_sink sink;
+    nyl_scoreboard board;
+
+    // Build
+    int lanes;
+    bit ed_built;
+    bit soft_built;
+
+    // Run
+    string test_name;
+    int unsigned seed;
+    int count_override;
+    string case_dir;
+
+    // Model
+    nyl_random random;
+    nyl_encoder encoder;
+    nyl_nand channel;
+    nyl_ref_decoder decoder;
+    nyl_code codes[string];
+    nyl_code slot_code[NumSlots];
+
+    // Register shadows
+    bit fenced[256];
+    int next_tag;
+    bit [31:0] irq_enable;
+    bit [31:0] expect_err;
+    bit [31:0] allow_err;
+    bit staged_valid;
+    bit [31:0] staged[4];
+
+    function new(virtual nyl_ctrl_if ctrl_handle, virtual nyl_apb_if apb_handle,
+                 virtual nyl_axis_if in_handle, virtual nyl_axis_if out_handle, int lanes_value,
+                 bit ed_value, bit soft_value);
+      ctrl = ctrl_handle;
+      apb = new(apb_handle);
+      source = new(in_handle);
+      sink = new(out_handle);
+      board = new(apb, sink);
+      lanes = lanes_value;
+      ed_built = ed_value;
+      soft_built = soft_value;
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      if (!$value$plusargs("COUNT=%d", count_override)) count_override = 0;
+      if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "dv/tests/cases";
+      random   = new(seed);
+      channel  = new(seed ^ 32'h5EED_0001);
+      encoder  = new();
+      decoder  = new();
+      next_tag = int'(random.next() % 256);
+    endfunction
+
+    function int count(int default_count);
+      return (count_override > 0) ? count_override : default_count;
+    endfunction
+
+    task start();
+      apb.idle();
+      fork
+        source.run();
+        sink.run();
+        board.run();
+      join_none
+    endtask
+
+    task wait_cycles(int cycles);
+      repeat (cycles) @(posedge ctrl.clk);
+    endtask
+
+    // =========================================================================
+    // Reset
+    // =========================================================================
+
+    // Assert between clock edges, hold, release between edges
+    task reset_pulse(int cycles);
+      #0.7;
+      ctrl.rst_n <= 1'b0;
+      repeat (cycles) @(posedge ctrl.clk);
+      #0.9;
+      ctrl.rst_n <= 1'b1;
+    endtask
+
+    // Forget everything the block forgets in a reset
+    function void forget_state();
+      source.flush();
+      sink.flush();
+      board.pending.delete();
+      foreach (fenced[tag]) fenced[tag] = 1'b0;
+      foreach (slot_code[slot]) slot_code[slot] = null;
+      irq_enable = '0;
+      expect_err = '0;
+      allow_err = '0;
+      staged_valid = 1'b0;
+    endfunction
+
+    // =========================================================================
+    // Registers
+    // =========================================================================
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      bit slverr;
+      apb.read(addr, data, slverr);
+      if (slverr) fail($sformatf("read of 0x%03h refused", addr));
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data);
+      bit slverr;
+      apb.write(addr, data, slverr);
+      if (slverr) fail($sformatf("write of 0x%08h to 0x%03h refused", data, addr));
+    endtask
+
+    // Refused write that must set one sticky bit
+    task write_refused(bit [11:0] addr, bit [31:0] data, int err_bit, bit [3:0] strb = 4'hF);
+      bit slverr;
+      apb.write(addr, data, slverr, strb);
+      if (!slverr)
+        fail($sformatf(
+             "write of 0x%08h to 0x%03h (strobe %b) accepted, expected %s refusal",
+             data,
+             addr,
+             strb,
+             ErrNames[err_bit]
+             ));
+      expect_err[err_bit] = 1'b1;
+    endtask
+
+    task read_refused(bit [11:0] addr);
+      bit slverr;
+      bit [31:0] data;
+      apb.read(addr, data, slverr);
+      if (!slverr) fail($sformatf("read of unmapped 0x%03h accepted", addr));
+      expect_err[ErrBadAccess] = 1'b1;
+    endtask
+
+    task expect_read(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, string what);
+      bit [31:0] data;
+      read(addr, data);
+      if ((data & mask) != (value & mask))
+        fail($sformatf(
+             "%s: 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h",
+             what,
+             addr,
+             data,
+             value,
+             mask
+             ));
+    endtask
+
+    // Sticky errors must be exactly the expected ones, then clear them
+    task check_errors(string where);
+      bit [31:0] data;
+      read(RegErrStatus, data);
+      if ((data & expect_err) != expect_err)
+        fail($sformatf(
+             "%s: ERR_STATUS %s, missing %s", where, err_names(data), err_names(expect_err & ~data)
+             ));
+      if ((data & ~(expect_err | allow_err)) != 0)
+        fail($sformatf(
+             "%s: ERR_STATUS %s, unexpected %s",
+             where,
+             err_names(
+                 data
+             ),
+             err_names(
+                 data & ~(expect_err | allow_err)
+             )
+             ));
+      if (data != 0) write(RegErrStatus, data);
+      expect_err = '0;
+      allow_err  = '0;
+    endtask
+
+    // Interrupt level against IRQ_STATUS and IRQ_ENABLE, read while stable
+    task check_irq(string where);
+      bit [31:0] first;
+      bit [31:0] second;
+      bit expected;
+      bit level;
+      bit polling;
+
+      // Park the poller so no pop lands between the reads
+      polling = board.polling;
+      board.stop();
+      repeat (8) begin
+        read(RegIrqStatus, first);
+        read(RegIrqStatus, second);
+        level = ctrl.irq;
+        if (first == second) break;
+      end
+      board.polling = polling;
+      if (first != second) begin
+        note($sformatf("%s: IRQ_STATUS kept changing, interrupt not compared", where));
+        return;
+      end
+      expected = |(second[1:0] & irq_enable[1:0]);
+      if (level !== expected)
+        fail($sformatf(
+             "%s: irq %b with IRQ_STATUS 0x%0h and IRQ_ENABLE 0x%0h",
+             where,
+             level,
+             second,
+             irq_enable
+             ));
+    endtask
+
+    task set_irq_enable(bit [1:0] value);
+      write(RegIrqEnable, {30'b0, value});
+      irq_enable = {30'b0, value};
+    endtask
+
+    task check_queue_status(int outstanding, int records, string where);
+      bit [31:0] data;
+      read(RegQueueStatus, data);
+      if (int'(data[4:0]) != outstanding || int'(data[12:8]) != records ||
+          data[16] != (outstanding == JobDepth) || data[17] != (records == 0))
+        fail($sformatf(
+             "%s: QUEUE_STATUS 0x%08h, expected %0d outstanding, %0d records, full %0d, empty %0d",
+             where,
+             data,
+             outstanding,
+             records,
+             outstanding == JobDepth,
+             records == 0
+             ));
+    endtask
+
+    // =========================================================================
+    // Codes
+    // =========================================================================
+
+    function nyl_code code(string name);
+      nyl_code loaded;
+      if (codes.exists(name)) return codes[name];
+      loaded = new();
+      if (!loaded.load({case_dir, "/", name, ".code"}, {case_dir, "/", name, ".ainv"})) begin
+        fail($sformatf("cannot load code %s from %s", name, case_dir));
+        finish_test();
+      end
+      if (loaded.z != lanes) begin
+        fail($sformatf("code %s has Z %0d, the build has %0d lanes", name, loaded.z, lanes));
+        finish_test();
+      end
+      codes[name] = loaded;
+      return loaded;
+    endfunction
+
+    function string main_code_name();
+      return (lanes == 256) ? "default" : "small";
+    endfunction
+
+    function string hazard_code_name();
+      return (lanes == 256) ? "hazard" : "small_hazard";
+    endfunction
+
+    function bit [31:0] degree_word(nyl_code code, int word);
+      bit [31:0] data;
+      data = '0;
+      for (int k = 0; k < 5; k++)
+      if (5 * word + k < code.rows) data[6*k+:6] = 6'(code.degrees[5*word+k]);
+      return data;
+    endfunction
+
+    function bit [31:0] header_word(nyl_code code, bit valid);
+      return {valid, 15'b0, 8'(code.cols), 3'b0, 5'(code.rows)};
+    endfunction
+
+    task load_code(int slot, nyl_code code);
+      write(reg_code_cfg(slot), header_word(code, 1'b0));
+      for (int word = 0; word < 4; word++) write(reg_code_deg(slot, word), degree_word(code, word));
+      write(RegCtAddr, {14'b0, 2'(slot), 16'b0});
+      for (int index = 0; index < code.num_edges(); index++)
+        write(RegCtData, {16'b0, 8'(code.edge_shift[index]), 8'(code.edge_column[index])});
+      write(reg_code_cfg(slot), header_word(code, 1'b1));
+      slot_code[slot] = code;
+      note($sformatf("code %s loaded into slot %0d", code.name, slot));
+    endtask
+
+    // =========================================================================
+    // Jobs
+    // =========================================================================
+
+    function nyl_job new_job(int slot, bit corrupt_crc = 1'b0);
+      nyl_job job;
+      job = new();
+      job.code = slot_code[slot];
+      if (job.code == null) begin
+        fail($sformatf("no code in slot %0d", slot));
+        finish_test();
+      end
+      job.cfg.code_slot = slot;
+      random.fill_bytes(job.code.payload_bytes(), job.payload);
+      encoder.encode(job.code, job.payload, corrupt_crc, job.codeword);
+      job.true_info = !corrupt_crc;
+      job.must_crc_fail = corrupt_crc;
+      return job;
+    endfunction
+
+    // Sense planes through the NAND page model
+    function void add_noise(nyl_job job, real ber);
+      channel.set_raw_ber(ber);
+      channel.read(job.code, job.codeword, job.cfg.planes, job.beats);
+    endfunction
+
+    // Hard read with exactly count bit errors
+    function void add_flips(nyl_job job, int count);
+      bit word[];
+      int position;
+      word = job.codeword;
+      for (int index = 0; index < count; index++) begin
+        do
+        position = int'(random.next() % word.size());
+        while (word[position] != job.codeword[position]);
+        word[position] = !word[position];
+      end
+      job.cfg.planes = 1;
+      nyl_bits_to_beats(job.code, word, 0, job.code.cols, job.beats);
+    endfunction
+
+    function void predict(nyl_job job);
+      job.result = decoder.decode(job.code, job.cfg, job.beats);
+    endfunction
+
+    // Noisy job with its model outcome
+    function nyl_job make_job(int slot, real ber, int limit = 20, string label = "");
+      nyl_job job;
+      job = new_job(slot);
+      job.cfg.limit = limit;
+      job.label = label;
+      add_noise(job, ber);
+      predict(job);
+      return job;
+    endfunction
+
+    function int alloc_tag();
+      int tag;
+      for (int tries = 0; tries < 256; tries++) begin
+        tag = next_tag;
+        next_tag = (next_tag + 1) % 256;
+        if (!fenced[tag] && !board.outstanding_tag(tag)) return tag;
+      end
+      fail("no free tag");
+      return 0;
+    endfunction
+
+    task stage(nyl_job job);
+      bit [31:0] words[4];
+      words[0] = {
+        12'b0,
+        4'(job.cfg.stall_window),
+        8'(job.cfg.limit),
+        job.cfg.ed_enable,
+        3'(job.cfg.offset),
+        2'(job.cfg.planes),
+        2'(job.cfg.code_slot)
+      };
+      for (int k = 0; k < 4; k++) begin
+        words[1][8*k+:8] = job.cfg.llr[k];
+        words[2][8*k+:8] = job.cfg.llr[k+4];
+        words[3][8*k+:8] = {1'b0, 7'(job.cfg.threshold[k])};
+      end
+      for (int index = 0; index < 4; index++)
+        if (!staged_valid || staged[index] != words[index]) begin
+          write(RegJobCfg + 12'(4 * index), words[index]);
+          staged[index] = words[index];
+        end
+      staged_valid = 1'b1;
+    endtask
+
+    // Submit that must be accepted; the tag is chosen when it is negative
+    task submit(nyl_job job, int tag = -1);
+      bit slverr;
+      job.cfg.tag = (tag >= 0) ? tag : alloc_tag();
+      stage(job);
+      apb.write(RegSubmit, {24'($urandom), 8'(job.cfg.tag)}, slverr);
+      if (slverr) begin
+        fail($sformatf("submit refused: %s", job.describe()));
+        return;
+      end
+      job.submit_cycle = cycle;
+      board.expect_job(job);
+    endtask
+
+    // Submit that must be refused with one sticky bit
+    task submit_refused(nyl_job job, int tag, int err_bit);
+      bit slverr;
+      job.cfg.tag = tag;
+      stage(job);
+      apb.write(RegSubmit, {24'b0, 8'(tag)}, slverr);
+      if (!slverr)
+        fail($sformatf("submit of tag %0d accepted, expected %s", tag, ErrNames[err_bit]));
+      expect_err[err_bit] = 1'b1;
+    endtask
+
+    function nyl_in_frame frame_of(nyl_job job, int tag = -1);
+      nyl_in_frame frame;
+      frame = new();
+      frame.tid = (tag >= 0) ? tag : job.cfg.tag;
+      foreach (job.beats[index]) begin
+        frame.beats.push_back(job.beats[index]);
+        frame.last.push_back(index == job.beats.size() - 1);
+      end
+      return frame;
+    endfunction
+
+    function void send(nyl_job job);
+      job.in_frame = frame_of(job);
+      source.push(job.in_frame);
+    endfunction
+
+    // Submit and stream a list, keeping at most window jobs outstanding
+    task run_jobs(nyl_job jobs[$], int window = JobDepth);
+      foreach (jobs[index]) begin
+        while (board.pending.size() >= window) @(posedge ctrl.clk);
+        submit(jobs[index]);
+        send(jobs[index]);
+      end
+    endtask
+
+    task wait_frames_sent();
+      while (!source.idle()) @(posedge ctrl.clk);
+    endtask
+
+    task wait_idle(string where);
+      while (board.pending.size() != 0 || !source.idle() || sink.mid_frame()) @(posedge ctrl.clk);
+      wait_cycles(20);
+      if (sink.frames.size() != 0)
+        fail($sformatf(
+             "%s: %0d output frames left over, first tag %0d",
+             where,
+             sink.frames.size(),
+             sink.frames[0].tid
+             ));
+      sink.frames.delete();
+    endtask
+
+    task abort(int tag);
+      write(RegAbort, {23'b0, 1'b0, 8'(tag)});
+    endtask
+
+    task abort_all();
+      write(RegAbort, {23'b0, 1'b1, 8'($urandom)});
+    endtask
+
+    task release_tag(int tag);
+      write(RegTagRelease, {24'b0, 8'(tag)});
+      fenced[tag] = 1'b0;
+    endtask
+
+    // =========================================================================
+    // Start and end
+    // =========================================================================
+
+    task check_identity();
+      bit [31:0] data;
+      expect_read(RegId, '1, IdValue, "ID");
+      read(RegCapability, data);
+      if (int'(data[8:0]) != lanes || data[16] != ed_built || data[17] != soft_built)
+        fail($sformatf(
+             "CAPABILITY 0x%08h, build has %0d lanes, early decision %0d, soft %0d",
+             data,
+             lanes,
+             ed_built,
+             soft_built
+             ));
+      read(RegLimits, data);
+      if (data[4:0] != 20 || data[15:8] != 152 || data[21:16] != 40 || data[28:24] != 16)
+        fail($sformatf("LIMITS 0x%08h", data));
+    endtask
+
+    task begin_test();
+      note($sformatf(
+           "test %s seed %0d lanes %0d early decision %0d soft %0d",
+           test_name,
+           seed,
+           lanes,
+           ed_built,
+           soft_built
+           ));
+      board.polling = 1'b1;
+      set_irq_enable(2'b11);
+    endtask
+
+    task end_test();
+      wait_idle("end of test");
+      board.stop();
+      check_queue_status(0, 0, "end of test");
+      check_errors("end of test");
+      check_irq("end of test");
+      note($sformatf(
+           "%0d jobs completed, %0d output frames, %0d input beats",
+           board.done.size(),
+           sink.frames_taken,
+           source.beats_accepted
+           ));
+      for (
+          nyl_decode_status_e status = DecSuccess; status <= DecInputError; status = status.next()
+      ) begin
+        $display("COVER status_%s %0d", status.name(), board.status_seen[status]);
+        if (status == DecInputError) break;
+      end
+      $display("COVER early_close %0d", board.early_closes);
+    endtask
+
+    function void describe_pending();
+      note($sformatf(
+           "%0d jobs outstanding, %0d frames queued at the source, sink %s",
+           board.pending.size(),
+           source.frames.size(),
+           sink.mid_frame() ? "inside a frame" : "between frames"
+           ));
+      foreach (board.pending[index])
+      note($sformatf("  waiting: %s", board.pending[index].describe()));
+    endfunction
+
+  endclass
+
+  `include "nyl_tb_tests_decode.svh"
+  `include "nyl_tb_tests_control.svh"
+  `include "nyl_tb_tests_reset.svh"
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+
+  task automatic run_test(nyl_env env);
+    env.begin_test();
+    case (env.test_name)
+      "smoke":          test_smoke(env);
+      "accept_low":     test_accept(env, 0);
+      "accept_mid":     test_accept(env, 1);
+      "accept_high":    test_accept(env, 2);
+      "corners":        test_corners(env);
+      "stop_positions": test_stop_positions(env);
+      "throughput":     test_throughput(env);
+      "reduced_smoke":  test_reduced_smoke(env);
+      "early_decision": test_early_decision(env);
+      "soft":           test_soft(env);
+      "fail_fast":      test_fail_fast(env);
+      "framing":        test_framing(env);
+      "abort":          test_abort(env);
+      "queues":         test_queues(env);
+      "reset":          test_reset(env);
+      default: begin
+        fail($sformatf("unknown test %s", env.test_name));
+        return;
+      end
+    endcase
+    env.end_test();
+  endtask
+
+endpackage

@@ -1,0 +1,751 @@
+// =============================================================================
+// nyl_tb_tests_control.svh
+// Framing, abort and queue tests
+// =============================================================================
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+// Frame of a chosen length, padded with random beats, TLAST on its last beat
+function automatic nyl_in_frame sized_frame(nyl_env env, nyl_job job, int length);
+  nyl_in_frame frame;
+  frame = new();
+  frame.tid = job.cfg.tag;
+  for (int index = 0; index < length; index++) begin
+    nyl_beat_t beat;
+    if (index < job.beats.size()) beat = job.beats[index];
+    else for (int word = 0; word < 8; word++) beat[32*word+:32] = env.random.next();
+    frame.beats.push_back(beat & nyl_lane_mask(job.code.z));
+    frame.last.push_back(index == length - 1);
+  end
+  return frame;
+endfunction
+
+// Good jobs that must decode after a special case
+task automatic good_jobs(nyl_env env, int count, string where);
+  nyl_job jobs[$];
+  for (int index = 0; index < count; index++)
+    jobs.push_back(env.make_job(0, error_rate(env.main_code_name(), RateLow), 20, where));
+  env.run_jobs(jobs);
+  env.wait_idle(where);
+endtask
+
+// A job that runs to its limit, to keep the core busy
+function automatic nyl_job slow_job(nyl_env env, int limit);
+  nyl_job job;
+  for (int tries = 0; tries < 20; tries++) begin
+    job = env.make_job(0, 3.0 * error_rate(env.main_code_name(), RateHigh), limit, "slow");
+    if (job.result.status == DecLimit) return job;
+  end
+  fail($sformatf("no slow job found: %s", job.result.describe()));
+  return job;
+endfunction
+
+// The sink has not seen a beat of the job yet, so the job is not in OUTPUT
+function automatic void expect_no_output(nyl_env env, nyl_job job, string where);
+  bit seen;
+  seen = job.completed || (env.sink.current != null && env.sink.current.tid == job.cfg.tag) ||
+      (env.sink.shown_valid && env.sink.shown_tid == job.cfg.tag);
+  foreach (env.sink.frames[index]) if (env.sink.frames[index].tid == job.cfg.tag) seen = 1'b1;
+  if (seen) fail($sformatf("%s: output of tag %0d started before the abort", where, job.cfg.tag));
+endfunction
+
+task automatic wait_accepted(nyl_env env, nyl_in_frame frame, int beats);
+  while (frame.accepted < beats) @(posedge env.ctrl.clk);
+endtask
+
+task automatic wait_frame_done(nyl_env env, nyl_in_frame frame);
+  while (!frame.done) @(posedge env.ctrl.clk);
+endtask
+
+// Wait until the sink holds off a shown beat of the tag, the TLAST beat when asked
+task automatic wait_shown(nyl_env env, int tag, bit last_only);
+  do
+    @(posedge env.ctrl.clk);
+  while (!(env.sink.shown_valid && env.sink.shown_tid == tag && env.sink.credits == 0 &&
+           (!last_only || env.sink.shown_last)));
+endtask
+
+task automatic sink_free(nyl_env env);
+  env.sink.use_credits = 1'b0;
+  env.sink.hold = 1'b0;
+endtask
+
+// =============================================================================
+// framing
+// =============================================================================
+
+task automatic test_framing(nyl_env env);
+  nyl_job jobs[$];
+  nyl_job job;
+  nyl_job stale;
+  nyl_in_frame frame;
+  string name;
+  real rate;
+  int unknown_tag;
+  int length;
+  name = env.main_code_name();
+  rate = error_rate(name, RateLow);
+  env.load_code(0, env.code(name));
+  random_pacing(env);
+
+  // The third job's frame arrives before the second's
+  for (int index = 0; index < 3; index++) jobs.push_back(env.make_job(0, rate, 20, "framing"));
+  foreach (jobs[index]) env.submit(jobs[index]);
+  jobs[1].expect_kind = ExpectInputError;
+  jobs[1].label = "frame missing";
+  env.send(jobs[0]);
+  env.send(jobs[2]);
+  env.wait_idle("missing frame");
+  env.fenced[jobs[1].cfg.tag] = 1'b1;
+  env.check_errors("missing frame");
+  stale = jobs[1];
+
+  // The fenced tag is refused until its stale frame is discarded
+  job   = env.make_job(0, rate, 20, "fenced resubmit");
+  env.submit_refused(job, stale.cfg.tag, ErrSubmitFenced);
+  env.check_errors("fenced resubmit");
+  frame = env.frame_of(stale);
+  env.source.push(frame);
+  wait_frame_done(env, frame);
+  env.expect_err[ErrUnknownFrame] = 1'b1;
+  env.wait_cycles(20);
+  env.check_errors("stale frame with no job waiting");
+  env.fenced[stale.cfg.tag] = 1'b0;
+  env.submit(job, stale.cfg.tag);
+  env.send(job);
+  env.wait_idle("resubmit after stale frame");
+
+  // Three frames missing, the fourth job loads
+  jobs.delete();
+  for (int index = 0; index < 5; index++) jobs.push_back(env.make_job(0, rate, 20, "framing"));
+  for (int index = 0; index < 4; index++) env.submit(jobs[index]);
+  for (int index = 0; index < 3; index++) begin
+    jobs[index].expect_kind = ExpectInputError;
+    jobs[index].label = "frame missing";
+  end
+  env.send(jobs[3]);
+  env.wait_idle("three frames missing");
+  for (int index = 0; index < 3; index++) env.fenced[jobs[index].cfg.tag] = 1'b1;
+  env.check_errors("three frames missing");
+
+  // One fence released, two cleared by stale frames that arrive while a job waits
+  env.release_tag(jobs[1].cfg.tag);
+  job = env.make_job(0, rate, 20, "released tag");
+  env.submit(job, jobs[1].cfg.tag);
+  env.send(job);
+  env.submit(jobs[4]);
+  env.source.push(env.frame_of(jobs[0]));
+  env.source.push(env.frame_of(jobs[2]));
+  env.send(jobs[4]);
+  env.wait_idle("stale frames");
+  env.expect_err[ErrUnknownFrame] = 1'b1;
+  env.check_errors("stale frames");
+  env.fenced[jobs[0].cfg.tag] = 1'b0;
+  env.fenced[jobs[2].cfg.tag] = 1'b0;
+  job = env.make_job(0, rate, 20, "after stale frame");
+  env.submit(job, jobs[0].cfg.tag);
+  env.send(job);
+  env.wait_idle("resubmit after stale frames");
+
+  // Frame of a job aborted while QUEUED
+  job = env.make_job(0, rate, 20, "aborted while queued");
+  job.expect_kind = ExpectAborted;
+  env.submit(job);
+  env.abort(job.cfg.tag);
+  env.fenced[job.cfg.tag] = 1'b1;
+  env.wait_idle("abort while queued");
+  stale = job;
+  job   = env.make_job(0, rate, 20, "fenced resubmit");
+  env.submit_refused(job, stale.cfg.tag, ErrSubmitFenced);
+  env.check_errors("fenced after abort");
+  frame = env.frame_of(stale);
+  env.source.push(frame);
+  wait_frame_done(env, frame);
+  env.wait_cycles(20);
+  env.expect_err[ErrUnknownFrame] = 1'b1;
+  env.check_errors("frame of an aborted job");
+  env.fenced[stale.cfg.tag] = 1'b0;
+  env.submit(job, stale.cfg.tag);
+  env.send(job);
+  env.wait_idle("resubmit after aborted frame");
+
+  // Unknown tag while a job waits
+  job = env.make_job(0, rate, 20, "behind unknown frame");
+  env.submit(job);
+  unknown_tag = env.alloc_tag();
+  env.source.push(env.frame_of(job, unknown_tag));
+  env.send(job);
+  env.wait_idle("unknown tag");
+  env.expect_err[ErrUnknownFrame] = 1'b1;
+  env.check_errors("unknown tag");
+
+  // Unknown tag with no job waiting is held until one waits
+  unknown_tag = env.alloc_tag();
+  job = env.make_job(0, rate, 20, "behind held unknown frame");
+  frame = env.frame_of(job, unknown_tag);
+  env.source.push(frame);
+  env.wait_cycles(300);
+  if (frame.accepted != 0) fail("input beat accepted while no job was waiting");
+  env.submit(job);
+  env.send(job);
+  env.wait_idle("held unknown tag");
+  env.expect_err[ErrUnknownFrame] = 1'b1;
+  env.check_errors("held unknown tag");
+
+  // Two frames for one tag, the second discarded
+  job = env.make_job(0, rate, 20, "twice sent");
+  env.submit(job);
+  env.send(job);
+  env.source.push(env.frame_of(job));
+  good_jobs(env, 2, "after duplicate frame");
+  env.expect_err[ErrUnknownFrame] = 1'b1;
+  env.check_errors("duplicate frame");
+
+  // Short and long frames, each followed by good jobs
+  length = job.code.cols * job.cfg.planes;
+  for (int kind = 0; kind < 5; kind++) begin
+    int lengths[5];
+    lengths = '{1, length - 5, length - 1, length + 1, length + 40};
+    job = env.make_job(0, rate, 20, $sformatf("frame of %0d beats", lengths[kind]));
+    job.expect_kind = ExpectInputError;
+    env.submit(job);
+    frame = sized_frame(env, job, lengths[kind]);
+    frame.scramble_tid = 1'b1;
+    job.in_frame = frame;
+    env.source.push(frame);
+    good_jobs(env, 2, "after a frame of the wrong length");
+  end
+  env.check_errors("frame lengths");
+
+  // TID is sampled on the first beat only
+  jobs.delete();
+  for (int index = 0; index < 3; index++) begin
+    job = env.make_job(0, rate, 20, "scrambled TID");
+    env.submit(job);
+    frame = env.frame_of(job);
+    frame.scramble_tid = 1'b1;
+    job.in_frame = frame;
+    env.source.push(frame);
+  end
+  env.wait_idle("scrambled TID");
+endtask
+
+// =============================================================================
+// abort
+// =============================================================================
+
+task automatic test_abort(nyl_env env);
+  nyl_job jobs[$];
+  nyl_job job;
+  nyl_job slow;
+  nyl_in_frame frame;
+  string name;
+  real rate;
+  int half;
+  int beats;
+  name = env.main_code_name();
+  rate = error_rate(name, RateLow);
+  env.load_code(0, env.code(name));
+  random_pacing(env);
+
+  // QUEUED
+  job = env.make_job(0, rate, 20, "abort while queued");
+  job.expect_kind = ExpectAborted;
+  env.submit(job);
+  env.wait_cycles(int'(env.random.next() % 50));
+  env.abort(job.cfg.tag);
+  env.fenced[job.cfg.tag] = 1'b1;
+  env.wait_idle("abort while queued");
+  env.release_tag(job.cfg.tag);
+  good_jobs(env, 1, "after abort while queued");
+
+  // LOADING, the rest of the frame is discarded
+  job = env.make_job(0, rate, 20, "abort while loading");
+  job.expect_kind = ExpectAborted;
+  half = job.beats.size() / 2;
+  env.submit(job);
+  frame = env.frame_of(job);
+  frame.hold_at = half;
+  job.in_frame = frame;
+  env.source.push(frame);
+  wait_accepted(env, frame, half);
+  env.wait_cycles(5);
+  env.abort(job.cfg.tag);
+  env.wait_cycles(int'(env.random.next() % 40));
+  frame.hold_at = -1;
+  env.wait_idle("abort while loading");
+  good_jobs(env, 2, "after abort while loading");
+
+  // READY, behind a job that runs to its limit
+  slow = slow_job(env, 30);
+  job = env.make_job(0, rate, 20, "abort while ready");
+  job.expect_kind = ExpectAborted;
+  env.submit(slow);
+  env.submit(job);
+  env.send(slow);
+  env.send(job);
+  wait_frame_done(env, job.in_frame);
+  env.wait_cycles(2 * job.code.iteration_length);
+  expect_no_output(env, slow, "abort while ready");
+  env.abort(job.cfg.tag);
+  env.wait_idle("abort while ready");
+
+  // DECODING
+  job = slow_job(env, 30);
+  job.expect_kind = ExpectAborted;
+  job.label = "abort while decoding";
+  env.submit(job);
+  env.send(job);
+  wait_frame_done(env, job.in_frame);
+  env.wait_cycles(3 * job.code.iteration_length + int'(env.random.next() % 1000));
+  expect_no_output(env, job, "abort while decoding");
+  env.abort(job.cfg.tag);
+  env.wait_idle("abort while decoding");
+  good_jobs(env, 2, "after abort while decoding");
+
+  // OUTPUT under backpressure, the shown beat stays before the early close
+  for (int step = 0; step < 3; step++) begin
+    beats = (step == 1) ? 1 + int'(env.random.next() % (env.slot_code[0].info_cols() - 2)) : 0;
+    job = env.make_job(0, rate, 20, $sformatf("abort during output after %0d beats", beats));
+    job.expect_kind = ExpectAborted;
+    job.early_beats = beats + 1;
+    env.sink.use_credits = 1'b1;
+    env.sink.credits = beats;
+    env.submit(job);
+    env.send(job);
+    wait_shown(env, job.cfg.tag, 1'b0);
+    env.wait_cycles(int'(env.random.next() % 30));
+    env.abort(job.cfg.tag);
+    env.wait_cycles(int'(env.random.next() % 30));
+    if (step == 2) env.sink.ready_percent = 40;
+    sink_free(env);
+    env.wait_idle("abort during output");
+    random_pacing(env);
+  end
+
+  // Too late on a TLAST beat shown under backpressure
+  job = env.make_job(0, rate, 20, "abort on the TLAST beat");
+  env.sink.use_credits = 1'b1;
+  env.sink.credits = job.code.info_cols() - 1;
+  env.submit(job);
+  env.send(job);
+  wait_shown(env, job.cfg.tag, 1'b1);
+  env.wait_cycles(1 + int'(env.random.next() % 30));
+  env.abort(job.cfg.tag);
+  env.expect_err[ErrLateAbort] = 1'b1;
+  env.wait_cycles(int'(env.random.next() % 30));
+  sink_free(env);
+  env.wait_idle("abort on the TLAST beat");
+  env.check_errors("abort on the TLAST beat");
+
+  // Too late after TLAST, with the record held by a full completion queue
+  env.board.stop();
+  jobs.delete();
+  for (int index = 0; index < CplDepth; index++)
+    jobs.push_back(env.make_job(0, rate, 20, "filling the completion queue"));
+  env.run_jobs(jobs);
+  wait_records(env, CplDepth, 0);
+  job = env.make_job(0, rate, 20, "abort with its completion held");
+  env.submit(job);
+  env.send(job);
+  while (!(env.sink.frames.size() != 0 && env.sink.frames[$].tid == job.cfg.tag))
+    @(posedge env.ctrl.clk);
+  env.wait_cycles(50);
+  env.check_queue_status(1, CplDepth, "completion held");
+  env.abort(job.cfg.tag);
+  env.expect_err[ErrLateAbort] = 1'b1;
+  env.board.polling = 1'b1;
+  env.wait_idle("abort with its completion held");
+  env.check_errors("abort with its completion held");
+
+  // Abort-all across DECODING, LOADING and QUEUED (two banks, so no READY job here)
+  jobs.delete();
+  jobs.push_back(slow_job(env, 30));
+  for (int index = 1; index < 5; index++) jobs.push_back(env.make_job(0, rate, 20, "abort all"));
+  foreach (jobs[index]) begin
+    jobs[index].expect_kind = ExpectAborted;
+    env.submit(jobs[index]);
+  end
+  env.send(jobs[0]);
+  half = jobs[1].beats.size() / 2;
+  frame = env.frame_of(jobs[1]);
+  frame.hold_at = half;
+  jobs[1].in_frame = frame;
+  env.source.push(frame);
+  wait_accepted(env, frame, half);
+  env.wait_cycles(2 * jobs[0].code.iteration_length);
+  expect_no_output(env, jobs[0], "abort all");
+  env.abort_all();
+  for (int index = 2; index < 5; index++) env.fenced[jobs[index].cfg.tag] = 1'b1;
+  env.wait_cycles(20);
+  frame.hold_at = -1;
+  env.wait_idle("abort all");
+  env.check_errors("abort all");
+  env.release_tag(jobs[2].cfg.tag);
+  env.release_tag(jobs[3].cfg.tag);
+  env.source.push(env.frame_of(jobs[4]));
+  env.wait_frames_sent();
+  env.wait_cycles(20);
+  env.fenced[jobs[4].cfg.tag] = 1'b0;
+  env.expect_err[ErrUnknownFrame] = 1'b1;
+  env.check_errors("stale frame after abort all");
+
+  // Abort that finds nothing
+  env.abort_all();
+  env.expect_err[ErrAbortMiss] = 1'b1;
+  env.check_errors("abort all with no job");
+  env.abort(env.alloc_tag());
+  env.expect_err[ErrAbortMiss] = 1'b1;
+  env.check_errors("abort of an unknown tag");
+  job = env.board.done[$];
+  env.abort(job.cfg.tag);
+  env.expect_err[ErrAbortMiss] = 1'b1;
+  env.check_errors("abort of a completed job");
+
+  // Second abort of a job still waiting behind a slow one
+  slow = slow_job(env, 20);
+  job = env.make_job(0, rate, 20, "aborted twice");
+  job.expect_kind = ExpectAborted;
+  env.submit(slow);
+  env.submit(job);
+  env.send(slow);
+  env.abort(job.cfg.tag);
+  env.wait_cycles(100);
+  env.abort(job.cfg.tag);
+  env.fenced[job.cfg.tag] = 1'b1;
+  env.wait_idle("aborted twice");
+  env.check_errors("aborted twice");
+  env.release_tag(job.cfg.tag);
+
+  good_jobs(env, 4, "after aborts");
+endtask
+
+// Wait until the completion queue holds a number of records
+task automatic wait_records(nyl_env env, int records, int outstanding);
+  bit [31:0] data;
+  do begin
+    env.wait_cycles(50);
+    env.read(RegQueueStatus, data);
+  end while (int'(data[12:8]) != records || int'(data[4:0]) != outstanding);
+endtask
+
+// =============================================================================
+// queues
+// =============================================================================
+
+task automatic test_queues(nyl_env env);
+  nyl_job jobs[$];
+  nyl_job job;
+  nyl_job extra;
+  string name;
+  real rate;
+  bit [31:0] data;
+  bit slverr;
+  name = env.main_code_name();
+  rate = error_rate(name, RateLow);
+  env.load_code(0, env.code(name));
+  random_pacing(env);
+
+  // Sixteen outstanding, then refused submits in table order
+  for (int index = 0; index < JobDepth; index++) begin
+    jobs.push_back(env.make_job(0, rate, 20, "queue fill"));
+    env.submit(jobs[index]);
+  end
+  env.check_queue_status(JobDepth, 0, "sixteen outstanding");
+  extra = env.make_job(0, rate, 20, "seventeenth");
+  env.submit_refused(extra, env.alloc_tag(), ErrSubmitFull);
+  env.check_errors("seventeenth submit");
+  env.submit_refused(extra, jobs[3].cfg.tag, ErrSubmitFull);
+  env.check_errors("seventeenth submit with a duplicate tag");
+  foreach (jobs[index]) env.send(jobs[index]);
+  env.wait_idle("sixteen outstanding");
+
+  // Duplicate tag
+  job = env.make_job(0, rate, 20, "duplicate tag");
+  env.submit(job);
+  extra = env.make_job(0, rate, 20, "duplicate");
+  env.submit_refused(extra, job.cfg.tag, ErrSubmitTag);
+  env.check_errors("duplicate tag");
+  env.send(job);
+  env.wait_idle("duplicate tag");
+
+  // Invalid code slot, ahead of a feature fault
+  extra = env.make_job(0, rate, 20, "invalid slot");
+  extra.cfg.code_slot = 3;
+  env.submit_refused(extra, env.alloc_tag(), ErrSubmitCode);
+  env.check_errors("invalid code slot");
+  extra.cfg.planes = 0;
+  env.submit_refused(extra, env.alloc_tag(), ErrSubmitCode);
+  env.check_errors("invalid code slot and zero planes");
+
+  // Features
+  extra = env.make_job(0, rate, 20, "zero planes");
+  extra.cfg.planes = 0;
+  env.submit_refused(extra, env.alloc_tag(), ErrSubmitFeature);
+  env.check_errors("zero planes");
+  for (int planes = 2; planes <= 3; planes++) begin
+    job = env.new_job(0);
+    job.cfg.planes = planes;
+    job.label = $sformatf("%0d planes", planes);
+    env.add_noise(job, rate);
+    env.channel.llr_table(planes, 3.5, job.cfg.llr);
+    if (env.soft_built) begin
+      env.predict(job);
+      env.submit(job);
+      env.send(job);
+      env.wait_idle("soft input");
+    end else begin
+      env.submit_refused(job, env.alloc_tag(), ErrSubmitFeature);
+      env.check_errors("planes without soft input");
+    end
+  end
+  job = env.new_job(0);
+  job.cfg.ed_enable = 1'b1;
+  job.label = "early decision";
+  env.add_noise(job, rate);
+  if (env.ed_built) begin
+    env.predict(job);
+    env.submit(job);
+    env.send(job);
+    env.wait_idle("early decision");
+  end else begin
+    env.submit_refused(job, env.alloc_tag(), ErrSubmitFeature);
+    env.check_errors("early decision not built");
+  end
+
+  // A full completion queue holds the pipeline and loses nothing
+  env.board.stop();
+  jobs.delete();
+  for (int index = 0; index < CplDepth + 4; index++)
+    jobs.push_back(env.make_job(0, rate, 20, "completion queue full"));
+  for (int index = 0; index < CplDepth; index++) begin
+    env.submit(jobs[index]);
+    env.send(jobs[index]);
+  end
+  wait_records(env, CplDepth, 0);
+  env.check_queue_status(0, CplDepth, "completion queue full");
+  for (int index = CplDepth; index < CplDepth + 4; index++) begin
+    env.submit(jobs[index]);
+    env.send(jobs[index]);
+  end
+  // Two banks hold the first two extra jobs, the others wait for their frames
+  env.wait_cycles(6 * jobs[0].code.iteration_length);
+  env.check_queue_status(4, CplDepth, "completions held");
+  env.expect_read(RegCplHead0, 32'h8000_00FF, {1'b1, 23'b0, 8'(jobs[0].cfg.tag)}, "head held");
+  env.check_irq("completion queue full");
+  env.board.polling = 1'b1;
+  env.wait_idle("completion queue full");
+
+  // Pop of an empty queue
+  env.board.stop();
+  env.expect_read(RegCplHead0, '1, '0, "empty head");
+  env.expect_read(RegCplHead1, '1, '0, "empty head");
+  env.write_refused(RegCplPop, $urandom, ErrPopEmpty);
+  env.check_errors("pop of an empty queue");
+  env.check_queue_status(0, 0, "after pop of an empty queue");
+  env.board.polling = 1'b1;
+
+  // Code writes to a slot in use are refused and change nothing
+  job = env.make_job(0, rate, 20, "slot in use");
+  env.submit(job);
+  env.write_refused(reg_code_cfg(0), env.header_word(job.code, 1'b1), ErrCodeLocked);
+  env.write_refused(reg_code_cfg(0), '0, ErrCodeLocked);
+  env.write_refused(reg_code_deg(0, 0), 32'h0, ErrCodeLocked);
+  env.write(RegCtAddr, 32'h0000_0000);
+  env.write_refused(RegCtData, 32'h0000_0101, ErrCodeLocked);
+  env.check_errors("code writes to a slot in use");
+  env.send(job);
+  env.wait_idle("slot in use");
+
+  // A valid slot with no job locks its table and degrees
+  env.write_refused(reg_code_deg(0, 1), 32'h0, ErrCodeLocked);
+  env.write(RegCtAddr, 32'h0000_0005);
+  env.write_refused(RegCtData, 32'h0000_0000, ErrCodeLocked);
+  env.check_errors("table writes to a valid slot");
+  env.expect_read(RegCtAddr, 32'h0003_03FF, 32'h0000_0005, "CT_ADDR after a refused write");
+  good_jobs(env, 2, "after refused table writes");
+
+  // Header ranges
+  check_headers(env);
+
+  // Table writes to other slots while a code decodes
+  jobs.delete();
+  for (int index = 0; index < 6; index++)
+    jobs.push_back(env.make_job(0, error_rate(name, RateMid), 20, "decoding during a load"));
+  env.run_jobs(jobs);
+  env.load_code(1, env.code(env.hazard_code_name()));
+  env.load_code(2, env.code(name));
+  env.wait_idle("load during decode");
+  jobs.delete();
+  for (int index = 0; index < 6; index++)
+    jobs.push_back(env.make_job(
+                   1 + index % 2,
+                   error_rate(
+                       (index % 2 == 0) ? env.hazard_code_name() : name, RateMid
+                   ),
+                   20,
+                   "after a load during decode"
+                   ));
+  env.run_jobs(jobs);
+  env.wait_idle("codes loaded during decode");
+
+  // Register access faults
+  check_access(env);
+  good_jobs(env, 2, "after access faults");
+endtask
+
+task automatic check_headers(nyl_env env);
+  nyl_code code;
+  bit [31:0] header;
+  nyl_job job;
+  code = env.code(env.main_code_name());
+
+  // Rows, columns and degrees out of range, on a free slot
+  env.write(reg_code_cfg(3), '0);
+  for (int word = 0; word < 4; word++)
+    env.write(reg_code_deg(3, word), env.degree_word(code, word));
+  for (int kind = 0; kind < 4; kind++) begin
+    header = env.header_word(code, 1'b1);
+    case (kind)
+      0: header[4:0] = 5'd3;
+      1: header[4:0] = 5'd21;
+      2: header[15:8] = 8'(header[4:0]);
+      default: header[15:8] = 8'd153;
+    endcase
+    env.write_refused(reg_code_cfg(3), header, ErrCodeHeader);
+    env.check_errors("header out of range");
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    header = env.degree_word(code, 0);
+    header[5:0] = (kind == 0) ? 6'd3 : 6'd41;
+    env.write(reg_code_deg(3, 0), header);
+    env.write_refused(reg_code_cfg(3), env.header_word(code, 1'b1), ErrCodeHeader);
+    env.check_errors("degree out of range");
+  end
+  env.expect_read(reg_code_cfg(3), 32'h8000_0000, 32'h0, "slot after refused headers");
+  job = env.make_job(0, 0.001, 20, "refused slot");
+  job.cfg.code_slot = 3;
+  env.submit_refused(job, env.alloc_tag(), ErrSubmitCode);
+  env.check_errors("submit to a refused slot");
+
+  // Entry index at the table depth
+  env.write(RegCtAddr, {14'b0, 2'd3, 6'b0, 10'(TableDepth)});
+  begin
+    bit slverr;
+    bit [31:0] data;
+    env.apb.write(RegCtData, 32'h0, slverr);
+    if (!slverr) fail("CT_DATA write at entry 800 accepted");
+    env.read(RegErrStatus, data);
+    if (data[ErrCodeLocked] == data[ErrCodeHeader])
+      fail($sformatf(
+           "CT_DATA write at entry 800 set %s, expected CODE_LOCKED or CODE_HEADER", err_names(data)
+           ));
+    env.allow_err[ErrCodeLocked] = 1'b1;
+    env.allow_err[ErrCodeHeader] = 1'b1;
+    env.check_errors("entry index 800");
+  end
+
+  // Window auto-increment and readback
+  env.write(RegCtAddr, {14'b0, 2'd3, 6'b0, 10'd17});
+  repeat (3) env.write(RegCtData, 32'h0000_0000);
+  env.expect_read(RegCtAddr, 32'h0003_03FF, {14'b0, 2'd3, 6'b0, 10'd20}, "CT_ADDR increment");
+  env.expect_read(reg_code_deg(3, 1), 32'h3FFF_FFFF, env.degree_word(code, 1), "CODE_DEG readback");
+endtask
+
+task automatic check_access(nyl_env env);
+  bit [11:0] unmapped [$];
+  bit [11:0] read_only[$];
+  bit [31:0] data;
+  bit [31:0] earlier;
+  env.board.stop();
+  unmapped = '{
+      12'h00C,
+      12'h03C,
+      12'h04C,
+      12'h058,
+      12'h07C,
+      12'h098,
+      12'h0BC,
+      12'h0FC,
+      12'h120,
+      12'h200,
+      12'h400,
+      12'hFFC
+  };
+  read_only = '{
+      RegId,
+      RegCapability,
+      RegLimits,
+      RegQueueStatus,
+      RegCplHead0,
+      RegCplHead1,
+      RegIrqStatus,
+      RegPerfBusy,
+      RegPerfUseful,
+      RegPerfStall,
+      RegPerfPostWr,
+      RegPerfSignWr,
+      RegPerfMagWr,
+      RegPerfJobs
+  };
+
+  // Unmapped reads and writes, read-only writes
+  foreach (unmapped[index]) begin
+    env.read_refused(unmapped[index]);
+    env.check_errors("unmapped read");
+    env.write_refused(unmapped[index], $urandom, ErrBadAccess);
+    env.check_errors("unmapped write");
+  end
+  foreach (read_only[index]) begin
+    env.write_refused(read_only[index], $urandom, ErrBadAccess);
+    env.check_errors("read-only write");
+  end
+  env.expect_read(RegId, '1, IdValue, "ID after a write");
+
+  // Partial strobes change nothing
+  env.write(RegJobCfg, 32'h0001_1405);
+  env.write_refused(RegJobCfg, 32'h000F_FFFF, ErrBadAccess, 4'b0111);
+  env.write_refused(RegJobCfg, 32'h000F_FFFF, ErrBadAccess, 4'b0000);
+  env.expect_read(RegJobCfg, 32'h000F_FFFF, 32'h0001_1405, "JOB_CFG after partial strobes");
+  env.write_refused(RegSubmit, {24'b0, 8'(env.alloc_tag())}, ErrBadAccess, 4'b1110);
+  env.check_queue_status(0, 0, "partial-strobe submit");
+  env.read(RegErrStatus, earlier);
+  env.write_refused(RegErrStatus, '1, ErrBadAccess, 4'b1101);
+  env.read(RegErrStatus, data);
+  if ((data & earlier) != earlier) fail("partial-strobe ERR_STATUS write cleared bits");
+  env.check_errors("partial strobes");
+  env.staged_valid = 1'b0;
+
+  // Readback of the writable fields
+  env.write(RegJobLlr0, 32'h8011_F27F);
+  env.write(RegJobLlr1, 32'h0102_FEFD);
+  env.write(RegJobThr, 32'h7F40_2001);
+  env.expect_read(RegJobLlr0, '1, 32'h8011_F27F, "JOB_LLR0");
+  env.expect_read(RegJobLlr1, '1, 32'h0102_FEFD, "JOB_LLR1");
+  env.expect_read(RegJobThr, 32'h7F7F_7F7F, 32'h7F40_2001, "JOB_THR");
+  env.expect_read(RegCtData, '1, '0, "CT_DATA reads zero");
+  env.set_irq_enable(2'b01);
+  env.expect_read(RegIrqEnable, 32'h3, 32'h1, "IRQ_ENABLE");
+
+  // Interrupt against each enable with a sticky error set
+  env.read_refused(12'h00C);
+  for (int enables = 0; enables < 4; enables++) begin
+    env.set_irq_enable(2'(enables));
+    env.check_irq($sformatf("IRQ_ENABLE %0d with BAD_ACCESS set", enables));
+  end
+  env.check_errors("interrupt");
+  env.check_irq("errors cleared");
+
+  // One W1C bit clears alone
+  env.read_refused(12'h00C);
+  env.write_refused(RegCplPop, 32'h0, ErrPopEmpty);
+  env.write(RegErrStatus, 32'h1 << ErrBadAccess);
+  env.expect_read(RegErrStatus, '1, 32'h1 << ErrPopEmpty, "W1C of one bit");
+  env.expect_err[ErrBadAccess] = 1'b0;
+  env.check_errors("W1C");
+  env.set_irq_enable(2'b11);
+  env.staged_valid  = 1'b0;
+  env.board.polling = 1'b1;
+endtask

@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# run_tests.py
+# Runs a list of top-level simulations
+# ==============================================================================
+"""Run a list of top-level simulations and report the results."""
+import argparse
+import concurrent.futures
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+RESULT = re.compile(r"^TEST (PASSED|FAILED)\b")
+METRIC = re.compile(r"^METRIC (\S+) (\S+)")
+CONFIGS = ("default", "minimal", "reduced")
+
+
+class Run:
+    def __init__(self, line_number, config, test, seed, known):
+        self.line_number = line_number
+        self.config = config
+        self.test = test
+        self.seed = seed
+        self.known = known
+        self.passed = False
+        self.reason = ""
+        self.seconds = 0.0
+        self.metrics = []
+
+    @property
+    def name(self):
+        return f"{self.config}_{self.test}_{self.seed}"
+
+
+def parse_list(path):
+    runs = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        known = None
+        if "known:" in line:
+            line, known = (part.strip() for part in line.split("known:", 1))
+            if not known:
+                raise ValueError(f"{path}:{number}: known issue without a reason")
+        fields = line.split()
+        if len(fields) != 3 or fields[0] not in CONFIGS or not fields[2].isdigit() \
+                or int(fields[2]) == 0:
+            raise ValueError(f"{path}:{number}: expected '<cfg> <test> <seed>', got '{raw}'")
+        runs.append(Run(number, fields[0], fields[1], int(fields[2]), known))
+    if not runs:
+        raise ValueError(f"{path}: no runs")
+    names = [run.name for run in runs]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        raise ValueError(f"{path}: repeated runs {', '.join(duplicates)}")
+    return runs
+
+
+def execute(run, args):
+    binary = args.sim_dir / run.config / "Vnyl_tb"
+    log = args.log_dir / f"{run.name}.log"
+    command = [str(binary), f"+TEST={run.test}", f"+SEED={run.seed}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{run.seed}",
+               f"+CASES={args.cases}"]
+    start = time.monotonic()
+    if not binary.is_file():
+        run.reason = f"no simulator at {binary}"
+        log.write_text(run.reason + "\n")
+        return run
+    with log.open("w") as output:
+        output.write(" ".join(command) + "\n")
+        output.flush()
+        try:
+            process = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
+                                     cwd=args.root, timeout=args.timeout)
+            code = process.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    run.seconds = time.monotonic() - start
+
+    # Pass only on a clean exit whose last result line is TEST PASSED
+    results = []
+    for line in log.read_text(errors="replace").splitlines():
+        match = RESULT.match(line)
+        if match:
+            results.append(match.group(1))
+        match = METRIC.match(line)
+        if match:
+            run.metrics.append((match.group(1), match.group(2)))
+    if code is None:
+        run.reason = f"time-out after {args.timeout} s"
+    elif code != 0:
+        run.reason = f"exit code {code}"
+    elif not results:
+        run.reason = "no result line"
+    elif results[-1] != "PASSED":
+        run.reason = "TEST FAILED"
+    else:
+        run.passed = True
+    return run
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--list", type=Path, required=True)
+    parser.add_argument("--sim-dir", type=Path, required=True)
+    parser.add_argument("--log-dir", type=Path, required=True)
+    parser.add_argument("--cases", type=Path, required=True)
+    parser.add_argument("--root", type=Path, default=Path.cwd())
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    try:
+        runs = parse_list(args.list)
+    except (OSError, ValueError) as error:
+        print(f"run_tests: {error}")
+        return 2
+    args.log_dir.mkdir(parents=True, exist_ok=True)
+    args.cases = args.cases.resolve()
+
+    # Runs start in list order, so long runs belong at the top of a list
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(lambda run: execute(run, args), runs))
+
+    # Results table
+    print(f"{'config':<9} {'test':<16} {'seed':>5} {'seconds':>8}  result")
+    failures = 0
+    for run in runs:
+        if run.passed:
+            result = "pass" + (f"  (known: {run.known}, now passes)" if run.known else "")
+        elif run.known:
+            result = f"FAIL, known: {run.known} ({run.reason})"
+        else:
+            result = f"FAIL ({run.reason})"
+            failures += 1
+        print(f"{run.config:<9} {run.test:<16} {run.seed:>5} {run.seconds:>8.1f}  {result}")
+    for run in runs:
+        for name, value in run.metrics:
+            print(f"METRIC {run.name} {name} {value}")
+    known_failed = sum(1 for run in runs if run.known and not run.passed)
+    print(f"{len(runs)} runs, {failures} failed, {known_failed} known failures, "
+          f"logs in {args.log_dir}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
