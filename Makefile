@@ -76,6 +76,7 @@ elab-%: check-tools
 
 include dv/sim.mk
 include dv/model/model.mk
+include dv/measure/measure.mk
 
 .PHONY: test-unit test-unit-cnu test-unit-sched
 
