@@ -35,14 +35,19 @@ completion record per job in an in-order completion queue.
 - 16-entry job queue with tags, in-order 16-entry completion queue, abort by
   tag or of all jobs, tag fences against stale frames.
 - Frames matched to jobs by tag, with framing errors reported per job.
+- Hard input and two- or three-plane soft input through an 8-entry LLR
+  table per job.
 - Double-buffered posterior banks, so the next codeword loads while the
   current one decodes. A codeword that is clean on arrival skips the core.
 - One circulant per cycle, with the read pass of a layer overlapped with the
   write pass of the previous one and a per-column scoreboard.
-- Convergence from the hard decisions (zero syndrome over a full window of
-  layers), iteration limit, CRC-32 check. The pass flag is set only when the
-  syndrome is zero and the CRC matches.
-- Parity on every memory word.
+- Early decision with per-iteration thresholds, release on a failed check
+  and write gating of posteriors and check messages.
+- Convergence from the hard decisions (a full window of clean layers),
+  iteration limit, stall detection and CRC-32 check. The pass flag is set
+  only when the syndrome is zero and the CRC matches.
+- Parity on every memory word, with the failing memory in the completion
+  record.
 
 ## Documents
 
@@ -69,3 +74,23 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 The shipped builds are `default` (Z = 256, early decision and soft input
 parameters set), `no_ed`, `no_soft`, `minimal` (both options removed) and
 `reduced` (Z = 32).
+
+## Measured results
+
+The figures below were measured on the default code (16 x 144 block
+columns, Z = 256, 544 circulants) with hard input, LLR table entries of +16
+and -16 and offset 1. Each names the make target that measured it.
+
+| Figure | Measured | Target | Make target |
+| --- | --- | --- | --- |
+| Cycles per codeword at the three-iteration point (raw BER 0.000914, model mean 2.96 iterations), input at full rate, output always ready | 1,552 | at most 2,300 | `make sim-run TEST=throughput SEED=1` |
+| Circulant-slot use, same run (`PERF_USEFUL` / `PERF_BUSY`) | 88.2 % | at least 85 % | `make sim-run TEST=throughput SEED=1` |
+| Steady-state iteration length of the default code | 584 cycles | | `make test-unit-sched` |
+| Combined posterior and check-message write cut with early decision, thresholds 56, 80, 112, 127 (posterior 53.1 %, sign 17.0 %, magnitude 0 %) | 34.5 % | at least 30 % | `make ed-measure` |
+| Frame error rate with early decision over without, raw BER 0.000874 and limit 3 (4,000 codewords) | 0.99 | at most 1.2 | `make ed-fer` |
+| Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
+
+The early-decision figures come from the reference model. The RTL matches the
+model bit for bit, including the three write counters, in the
+`early_decision` and `throughput` tests of `make test`.
+
