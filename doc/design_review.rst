@@ -64,9 +64,9 @@ The findings are given in the table below. Tests are top-level tests of
      - high
      - On the first visit of each layer in a codeword every sign lane is
        written. Gating applies after that.
-     - Early-decision builds of ``accept_*`` after reset and after other
-       codewords; no parity error without an injected fault (testbench
-       check on every run)
+     - ``early_decision`` (codewords after reset and after other
+       codewords, compared with the model); no parity error without an
+       injected fault (testbench check on every run); ``nyl_cnu`` unit test
    * - 4
      - Convergence tested on the parity of Q signs, with no old posterior
        sign in the write pass. With P = +3 and Rold = +10, Q = -7: the Q
@@ -94,8 +94,8 @@ The findings are given in the table below. Tests are top-level tests of
      - Parity is checked before a beat is presented. The corrupted beat goes
        out as the TLAST beat with zero data and the pass flag clear. The same
        early close serves an abort in OUTPUT.
-     - ``abort`` (abort during output backpressure); fault injection in the
-       bank during output is planned with the parity tests
+     - ``abort`` (abort during output backpressure); ``parity`` (fault in
+       the bank during output)
    * - 7
      - Slot-use budget spent twice. 1,650 useful slots at 85% is 1,941
        cycles, and fill, drain and squashed lookahead push measured use to 81
@@ -120,9 +120,9 @@ The findings are given in the table below. Tests are top-level tests of
      - Each code has a fixed iteration length (E plus its static stalls),
        reported by the code design tool. The bound runs from the cycle the
        core takes the codeword to the visible completion record.
-     - Fail-fast test for LIMIT and STALL at several limits (planned with the
-       stall-detection work); iteration length checked by the scheduler unit
-       test
+     - ``fail_fast`` (LIMIT and STALL at several limits, bound from the
+       code's iteration length); iteration length checked cycle by cycle by
+       the scheduler unit test
 
 The reviewers also checked and found sound: a clean codeword behind a slow
 one neither deadlocks nor reorders, bank turnaround (about 816 cycles) stays
@@ -165,8 +165,8 @@ requirements. They are handled in the same way.
      - An applied bit per edge and lane beside the sign. A visit that does
        not update the posterior clears it, and a cleared bit makes the old
        message zero until a message is next added.
-     - Specified in the algorithm specification, section 4, and in the
-       reference model. Early-decision tests are planned with ``nyl_edec``
+     - ``early_decision`` (bit-exact against the model, which keeps the
+       applied bits, with freezes and releases); ``nyl_cnu`` unit test
    * - 12
      - A parity upset in code table copy A turns an entry of a layer into a
        column the same layer already read. The read waits on its own
@@ -176,5 +176,6 @@ requirements. They are handled in the same way.
      - A read never waits on a scoreboard bit set by its own layer. After a
        copy A parity error the rest of the layer issues as void operations
        that neither wait nor set the scoreboard, so the boundary is reached.
-     - Scheduler unit test with a repeated column in a row; top-level copy A
-       fault injection planned with the parity tests
+     - Scheduler unit test (random tables that repeat a column in a row, and
+       copy A parity stops at every layer position); top-level copy A fault
+       injection in ``parity``

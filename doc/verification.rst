@@ -26,13 +26,14 @@ The files of the testbench are given in the table below. They sit in
 File                          Contents
 ============================  ===============================================================
 ``nyl_tb.sv``                 Top module, clock, reset window checks, stream assertions,
-                              cover points, watchdog
+                              cover points, watchdog, fault hooks
 ``nyl_tb_if.sv``              APB, stream and reset interfaces
 ``nyl_tb_pkg.sv``             APB master, stream source and sink, scoreboard, completion
                               poller, test environment
 ``nyl_tb_tests_decode.svh``   Decode, acceptance, throughput and fail-fast tests
 ``nyl_tb_tests_control.svh``  Framing, abort and queue tests
 ``nyl_tb_tests_reset.svh``    Reset in mid-traffic
+``nyl_tb_tests_faults.svh``   Parity fault injection
 ``nyl_tb.f``                  File list of the testbench and the model
 ``nyl_tb.vlt``                Lint waivers for testbench and model sources
 ============================  ===============================================================
@@ -126,7 +127,9 @@ Order                  Each completion record carries the tag of the oldest outs
                        submit. No record arrives with no job outstanding. At the end no job
                        is outstanding and ``QUEUE_STATUS`` reads zero jobs and zero records.
 Record                 Status, iterations, unsatisfied-check count and memory code equal the
-                       model's. Aborted and INPUT_ERROR jobs carry zero counts.
+                       model's. Aborted and INPUT_ERROR jobs carry zero counts. PARITY_ERROR
+                       is reported only for a job hit by an injected fault, with zero counts
+                       and the memory code of the flipped memory.
 Frame                  A frame is streamed for SUCCESS, CRC_FAIL, LIMIT and STALL and for no
                        other status unless it closed early. It has ``cols - rows`` beats, the
                        model's data on every beat, the job tag on every beat, TUSER clear
@@ -281,9 +284,47 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        the block decodes again after the code is reloaded.
      - Reset requirements; interface specification, section 3
      - default, reduced
+   * - ``parity``
+     - Single-bit flips in every memory through its fault hook. The sign
+       memory, magnitude memory, Q FIFO and code table copy A are hit in the
+       second or third iteration of a job that runs to its limit, in every
+       word the code uses. The posterior banks are hit at the same point in
+       every column, in eight rounds up to a layer apart. Copy B is hit in
+       every entry of the code while the job's frame is held halfway. The
+       posterior bank is hit again during output, in every information
+       column after a beat held by backpressure. Each job must complete
+       PARITY_ERROR with the memory code of the interface specification,
+       section 7, zero counts and no frame. The output case must instead
+       close early after the held beat and before the last column, with the
+       model's data on the real beats. The code is written again after a
+       code table fault, and two good jobs must decode after every case.
+     - Interface specification, section 6.6; design review cases 6 and 12;
+       use case 5
+     - default, minimal, reduced
 
-Parity fault injection (design review cases 6 and 12, use case 5) is not yet
-part of the top-level tests.
+3.1 Fault hooks
+---------------
+
+Every memory wrapper has the simulation function ``fault_flip(addr,
+bit_index)``, described in the microarchitecture specification, section 2.
+The test queues flips in ``fault_requests`` of ``nyl_tb_pkg``, and ``nyl_tb``
+applies them on the falling clock edge, so no read or write of the same cycle
+races a flip. Every flipped bit is a data bit. It lies below eight times the
+lane count in the posterior banks, below the lane count in the other lane
+memories and below bit 16 in the code tables. The instances reached from
+``nyl_tb`` are given in the table below.
+
+=====================  ========================================  ===========================
+Memory                 Instance                                  Word address
+=====================  ========================================  ===========================
+Posterior bank 0       ``dut.u_banks.gen_bank[0].u_ram``         Block column
+Posterior bank 1       ``dut.u_banks.gen_bank[1].u_ram``         Block column
+Sign memory            ``dut.u_core.u_cnu.u_sign_mem``           Code table entry
+Magnitude memory       ``dut.u_core.u_cnu.u_mag_mem``            Layer
+Q FIFO                 ``dut.u_core.u_cnu.u_q_fifo``             FIFO slot, 0 to 79
+Code table copy A      ``dut.u_code_table.u_copy_a``             Slot * 800 + entry
+Code table copy B      ``dut.u_code_table.u_copy_b``             Slot * 800 + entry
+=====================  ========================================  ===========================
 
 4. Cover points
 ===============

@@ -176,6 +176,27 @@ module nyl_tb;
   cover property (@(posedge clk) disable iff (in_reset) !ctrl_if.irq ##1 ctrl_if.irq);
 
   // ===========================================================================
+  // Fault hooks
+  // ===========================================================================
+
+  // Flip between clock edges, so no read or write of the same cycle races it
+  always @(negedge clk) begin
+    while (fault_requests.size() != 0) begin
+      nyl_fault_t request;
+      request = fault_requests.pop_front();
+      case (request.target)
+        FaultBank0: dut.u_banks.gen_bank[0].u_ram.fault_flip(request.word, request.bit_index);
+        FaultBank1: dut.u_banks.gen_bank[1].u_ram.fault_flip(request.word, request.bit_index);
+        FaultSign: dut.u_core.u_cnu.u_sign_mem.fault_flip(request.word, request.bit_index);
+        FaultMagnitude: dut.u_core.u_cnu.u_mag_mem.fault_flip(request.word, request.bit_index);
+        FaultQFifo: dut.u_core.u_cnu.u_q_fifo.fault_flip(request.word, request.bit_index);
+        FaultCopyA: dut.u_code_table.u_copy_a.fault_flip(request.word, request.bit_index);
+        default: dut.u_code_table.u_copy_b.fault_flip(request.word, request.bit_index);
+      endcase
+    end
+  end
+
+  // ===========================================================================
   // Cycle count and watchdog
   // ===========================================================================
 

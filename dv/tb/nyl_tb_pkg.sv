@@ -135,6 +135,28 @@ package nyl_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Fault requests, applied by nyl_tb
+  // ===========================================================================
+
+  typedef enum int {
+    FaultBank0,
+    FaultBank1,
+    FaultSign,
+    FaultMagnitude,
+    FaultQFifo,
+    FaultCopyA,
+    FaultCopyB
+  } nyl_fault_target_e;
+
+  typedef struct {
+    nyl_fault_target_e target;
+    int unsigned word;
+    int unsigned bit_index;
+  } nyl_fault_t;
+
+  nyl_fault_t fault_requests[$];
+
+  // ===========================================================================
   // Payload checks, independent of the model
   // ===========================================================================
 
@@ -446,7 +468,8 @@ package nyl_tb_pkg;
     ExpectModel,
     ExpectAborted,
     ExpectInputError,
-    ExpectAnyAbort
+    ExpectAnyAbort,
+    ExpectParity
   } nyl_expect_e;
 
   // Early-close rule of an aborted job
@@ -465,6 +488,10 @@ package nyl_tb_pkg;
     nyl_result result;
     nyl_expect_e expect_kind;
     int early_beats;
+    // Extra real beats an early close may carry beyond early_beats
+    int early_slack;
+    // Memory code of an expected parity error
+    int memory;
     string label;
     // Observed
     bit completed;
@@ -625,6 +652,9 @@ package nyl_tb_pkg;
         return;
       end
 
+      if (status == int'(DecParityError) && job.expect_kind != ExpectParity)
+        fail($sformatf("tag %0d: PARITY_ERROR without an injected fault", tag));
+
       case (job.expect_kind)
         ExpectModel: begin
           expect_fields(job, int'(job.result.status), job.result.iterations, job.result.unsat,
@@ -637,6 +667,11 @@ package nyl_tb_pkg;
         end
         ExpectAborted: begin
           expect_fields(job, int'(DecAborted), 0, 0, status, iterations, unsat, memory);
+          full = 1'b0;
+        end
+        ExpectParity: begin
+          expect_fields(job, int'(DecParityError), 0, 0, status, iterations, unsat, memory,
+                        job.memory);
           full = 1'b0;
         end
         default: begin
@@ -676,11 +711,11 @@ package nyl_tb_pkg;
     endtask
 
     function void expect_fields(nyl_job job, int status, int iterations, int unsat, int got_status,
-                                int got_iterations, int got_unsat, int got_memory);
+                                int got_iterations, int got_unsat, int got_memory, int memory = 0);
       if (got_status != status || got_iterations != iterations || got_unsat != unsat ||
-          got_memory != 0)
+          got_memory != memory)
         fail($sformatf(
-             "tag %0d: completion status %0d iterations %0d unsat %0d memory %0d, expected status %0d iterations %0d unsat %0d memory 0 (%s)",
+             "tag %0d: completion status %0d iterations %0d unsat %0d memory %0d, expected status %0d iterations %0d unsat %0d memory %0d (%s)",
              job.cfg.tag,
              got_status,
              got_iterations,
@@ -689,6 +724,7 @@ package nyl_tb_pkg;
              status,
              iterations,
              unsat,
+             memory,
              job.describe()
              ));
     endfunction
@@ -775,12 +811,14 @@ package nyl_tb_pkg;
       if (frame.beats.size() > job.code.info_cols())
         fail($sformatf("tag %0d: early-closed frame of %0d beats", job.cfg.tag, frame.beats.size()
              ));
-      if (job.early_beats >= 0 && real_beats != job.early_beats)
+      if (job.early_beats >= 0 &&
+          (real_beats < job.early_beats || real_beats > job.early_beats + job.early_slack))
         fail($sformatf(
-             "tag %0d: early close after %0d beats, expected %0d",
+             "tag %0d: early close after %0d beats, expected %0d to %0d",
              job.cfg.tag,
              real_beats,
-             job.early_beats
+             job.early_beats,
+             job.early_beats + job.early_slack
              ));
       if (frame.beats[$] != '0 || frame.pass)
         fail($sformatf("tag %0d: closing beat carries data or the pass flag", job.cfg.tag));
@@ -1323,6 +1361,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_decode.svh"
   `include "nyl_tb_tests_control.svh"
   `include "nyl_tb_tests_reset.svh"
+  `include "nyl_tb_tests_faults.svh"
 
   // ===========================================================================
   // Test selection
@@ -1346,6 +1385,7 @@ package nyl_tb_pkg;
       "abort":          test_abort(env);
       "queues":         test_queues(env);
       "reset":          test_reset(env);
+      "parity":         test_parity(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

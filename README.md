@@ -69,11 +69,17 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make test` | Model self-check, unit tests and the top-level tests of `dv/tests/ci.list` |
+| `make test` | Model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list` |
+| `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
+| `make sim-run TEST=<name> SEED=<n> [CFG=<build>]` | One top-level test |
+| `make ed-measure`, `make ed-fer` | Early-decision write cut and frame error rates on the reference model, outside CI |
+| `make synth` | Full-size synthesis and static timing with the OpenROAD flow on ASAP7, outside CI |
+| `make pnr` | Layout of the reduced build with the same config and SDC, outside CI |
 
-The shipped builds are `default` (Z = 256, early decision and soft input
-parameters set), `no_ed`, `no_soft`, `minimal` (both options removed) and
-`reduced` (Z = 32).
+The shipped builds are `default` (Z = 256 with early decision and soft
+input), `no_ed`, `no_soft`, `minimal` (both options removed) and `reduced`
+(Z = 32). Lint and elaboration cover all five. The top-level tests run the
+`default`, `minimal` and `reduced` builds.
 
 ## Measured results
 
@@ -94,3 +100,21 @@ The early-decision figures come from the reference model. The RTL matches the
 model bit for bit, including the three write counters, in the
 `early_decision` and `throughput` tests of `make test`.
 
+
+## Known issues
+
+Each line below is a missed target, a feature not yet built, a test that
+fails, or a weakness found in review, with its reason.
+
+| Item | Reason |
+| --- | --- |
+| Soft-read acceptance not yet run | The lower-rate code, the floating-point sum-product decoder and the 0.25 dB comparison over 2,000 codewords are not written yet. Two- and three-plane input is built and checked against the model by the `soft` test. |
+| Fail-fast bound checked on the default code only | The lower-rate code does not exist yet. The `fail_fast` test measures from the last input beat and its worst job used 0.991 of its bound, so the margin is thin. |
+| Coverage, formal and mutant targets not in CI | `make coverage`, `make formal` and `make mutants` are not written yet. |
+| Layout not run | `make pnr` is written for the reduced build but has not been run to completion. |
+| Each input frame starts two cycles late | `nyl_ingest` registers TID and then looks it up, so a 144-beat frame takes 146 cycles. Loading still hides behind decoding. |
+| `pslverr` is combinational from `pwdata` | The submit checks (tag compare and fence lookup) take about 0.85 ns at the slow corner, which leaves about 1.7 ns for the APB input and output delays together. |
+| Code table copies use one entry per macro word | The wrapper checks parity over the whole word, so packing entries would raise false parity errors on unwritten neighbours. Each copy uses 25 macro tiles with 17 of 64 bits used. |
+| Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
+| Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
+| Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
