@@ -1,5 +1,6 @@
 nyl_pkg.sv
 nyl_rst_sync.sv
+nyl_ram_parity.sv
 nyl_ram_1r1w.sv
 nyl_ram_1p.sv
 nyl_shift.sv

@@ -46,27 +46,24 @@ module nyl_ram_1p #(
   assign wr_fire = en && we;
   assign rd_fire = en && !we;
 
-  always_comb begin
-    wr_word.data = wr_data;
-    for (int unsigned g = 0; g < Granules; g++) begin
-      wr_word.parity[g] = ^wr_data[g*Granule+:Granule];
-    end
-  end
+  assign wr_word.data = wr_data;
 
   // ===========================================================================
-  // Read check
+  // Parity
   // ===========================================================================
 
-  logic [Granules-1:0] granule_error;
-
-  always_comb begin
-    for (int unsigned g = 0; g < Granules; g++) begin
-      granule_error[g] = rd_word.parity[g] ^ (^rd_word.data[g*Granule+:Granule]);
-    end
-  end
+  nyl_ram_parity #(
+      .Width  (Width),
+      .Granule(Granule)
+  ) u_parity (
+      .wr_data  (wr_data),
+      .wr_parity(wr_word.parity),
+      .rd_data  (rd_word.data),
+      .rd_parity(rd_word.parity),
+      .rd_perr  (rd_perr)
+  );
 
   assign rd_data = rd_word.data;
-  assign rd_perr = |granule_error;
 
   // ===========================================================================
   // Flop array

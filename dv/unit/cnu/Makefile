@@ -18,7 +18,7 @@ HERE := $(ROOT)/dv/unit/cnu
 CONFIGS  := 32_1 32_0 64_1
 LONG     := 256_1 256_0
 
-SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_ram_1r1w.sv $(RTL)/nyl_ram_1p.sv $(RTL)/nyl_shift.sv \
+SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_ram_parity.sv $(RTL)/nyl_ram_1r1w.sv $(RTL)/nyl_ram_1p.sv $(RTL)/nyl_shift.sv \
            $(RTL)/nyl_popcount.sv $(RTL)/nyl_cnu_read.sv $(RTL)/nyl_edec.sv \
            $(RTL)/nyl_cnu_write.sv $(RTL)/nyl_cnu.sv $(RTL)/nyl_cnu_checker.sv \
            $(RTL)/nyl_edec_checker.sv \
