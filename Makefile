@@ -77,6 +77,7 @@ elab-%: check-tools
 include dv/sim.mk
 include dv/model/model.mk
 include dv/measure/measure.mk
+include syn/synth.mk
 
 .PHONY: test-unit test-unit-cnu test-unit-sched
 

@@ -1,0 +1,218 @@
+# =============================================================================
+# synth.mk
+# Synthesis, static timing and layout on ASAP7
+# =============================================================================
+
+SYN_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
+SYN_CONFIG  := $(ROOT)/syn/config.mk
+SYN_CHECK   := $(ROOT)/syn/check_reports.py
+SYN_WORK    := $(BUILD)/syn
+SYN_STA_TCL := $(SYN_WORK)/sta.tcl
+
+# The full size is synthesized and timed, the reduced size is taken to layout
+SYN_BUILD   := default
+PNR_BUILD   := reduced
+
+# One flow invocation per build, sharing one work folder
+syn_flow = cd $(SYN_WORK) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+             -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(SYN_CONFIG) \
+             WORK_HOME=$(SYN_WORK) \
+             NYL_RTL=$(ROOT)/rtl \
+             NYL_LANES=$(call build_lanes,$(1)) \
+             NYL_ED=$(call build_ed,$(1)) \
+             NYL_SOFT=$(call build_soft,$(1))
+
+.PHONY: synth pnr check-flow
+
+check-flow:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	@for tool in yosys openroad $(PYTHON); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+$(SYN_WORK):
+	mkdir -p $@
+
+$(SYN_STA_TCL): $(SYN_MK) | $(SYN_WORK)
+	$(file > $@,$(value SYN_STA_SCRIPT))
+	@echo "wrote $@"
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+synth: check-flow $(SYN_STA_TCL)
+	rm -f $(SYN_WORK)/synth_summary.txt
+	$(call syn_flow,$(SYN_BUILD)) synth
+	$(call syn_flow,$(SYN_BUILD)) run RUN_SCRIPT=$(SYN_STA_TCL) RUN_LOG_NAME_STEM=sta_synth \
+	  NYL_STAGE=synth NYL_SUMMARY=$(SYN_WORK)/synth_summary.txt
+	$(PYTHON) $(SYN_CHECK) $(SYN_WORK)/synth_summary.txt
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+pnr: check-flow $(SYN_STA_TCL)
+	rm -f $(SYN_WORK)/pnr_summary.txt
+	$(call syn_flow,$(PNR_BUILD)) route
+	$(call syn_flow,$(PNR_BUILD)) run RUN_SCRIPT=$(SYN_STA_TCL) RUN_LOG_NAME_STEM=sta_route \
+	  NYL_STAGE=route NYL_SUMMARY=$(SYN_WORK)/pnr_summary.txt
+	$(PYTHON) $(SYN_CHECK) $(SYN_WORK)/pnr_summary.txt
+
+# =============================================================================
+# Timing and summary script
+# =============================================================================
+
+# Run inside the flow, so the corners, Liberty files and RC setup are the
+# flow's own. Written to the work folder by the rule above.
+define SYN_STA_SCRIPT
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage   $::env(NYL_STAGE)
+set summary [open $::env(NYL_SUMMARY) w]
+set reports $::env(REPORTS_DIR)
+
+# -----------------------------------------------------------------------------
+# Design and parasitics
+# -----------------------------------------------------------------------------
+
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  set log_pattern {1_*.log}
+
+  # The synchronized reset is one unbuffered net until placement, so recovery
+  # and removal are checked only on the routed design.
+  set sta_recovery_removal_checks_enabled 0
+} else {
+  load_design 5_route.odb 5_route.sdc
+  set log_pattern {[1-5]_*.log}
+  set_propagated_clock [get_clocks clk]
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  write_spef $::env(RESULTS_DIR)/5_route.spef
+  read_spef $::env(RESULTS_DIR)/5_route.spef
+}
+
+set block [ord::get_db_block]
+set dbu   [$block getDbUnitsPerMicron]
+
+# -----------------------------------------------------------------------------
+# Flow time and clock
+# -----------------------------------------------------------------------------
+
+set seconds 0
+foreach log [glob -nocomplain -directory $::env(LOG_DIR) $log_pattern] {
+  set handle [open $log r]
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp {^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[} $line -> hours minutes secs]} {
+      if {$hours eq ""} { set hours 0 }
+      set seconds [expr {$seconds + 3600 * $hours + 60 * $minutes + $secs}]
+    }
+  }
+  close $handle
+}
+
+puts $summary "== design"
+puts $summary "name       $::env(DESIGN_NAME)"
+puts $summary "variant    $::env(FLOW_VARIANT)"
+puts $summary "stage      $stage"
+puts $summary "period_ps  [format %.1f [get_property [get_clocks clk] period]]"
+puts $summary "runtime_s  [format %.0f $seconds]"
+
+# -----------------------------------------------------------------------------
+# Cells, area and macros
+# -----------------------------------------------------------------------------
+
+set cells      0
+set cell_area  0.0
+set macro_area 0.0
+set macros     [dict create]
+
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type   [$master getType]
+  if {[string match {CORE_SPACER} $type] || [string match {*WELLTAP*} $type] \
+      || [string match {ENDCAP*} $type]} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    dict incr macros [$master getName]
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+
+puts $summary "== cells"
+puts $summary "cells           $cells"
+puts $summary "cell_area_um2   [format %.1f $cell_area]"
+puts $summary "macro_area_um2  [format %.1f $macro_area]"
+puts $summary "area_um2        [format %.1f [expr {$cell_area + $macro_area}]]"
+
+puts $summary "== macros"
+foreach name [lsort [dict keys $macros]] {
+  puts $summary [format "%-24s %d" $name [dict get $macros $name]]
+}
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+if {$stage eq "route"} {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} { continue }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins > 1 && [$net getWire] eq "NULL"} { incr unrouted }
+  }
+
+  set handle [open $::env(REPORTS_DIR)/5_route_drc.rpt r]
+  set violations [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+
+  puts $summary "== route"
+  puts $summary "unrouted_nets   $unrouted"
+  puts $summary "drc_violations  $violations"
+}
+
+# -----------------------------------------------------------------------------
+# Slack per corner
+# -----------------------------------------------------------------------------
+
+puts $summary "== slack"
+foreach scene {WC BC} {
+  foreach {check min_max} {setup max hold min} {
+    set slack [sta::time_sta_ui [sta::worst_slack_scene [sta::find_scene $scene] $min_max]]
+    puts $summary [format "%-3s %-6s %.1f" $scene $check $slack]
+    report_checks -path_delay $min_max -scenes $scene -group_path_count 5 \
+      -fields {fanout cap slew} -digits 1 > $reports/nyl_${stage}_${scene}_${check}.rpt
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Worst paths
+# -----------------------------------------------------------------------------
+
+# Paths into the bits of one register are listed once, by the worst bit
+foreach {scene check min_max} {WC setup max BC hold min} {
+  puts $summary "== paths $scene $check"
+  set seen  [dict create]
+  set paths [find_timing_paths -path_delay $min_max -scenes $scene \
+               -group_path_count 20000 -sort_by_slack]
+  foreach path $paths {
+    set from [get_full_name [get_property $path startpoint]]
+    set to   [get_full_name [get_property $path endpoint]]
+    set key  [regsub -all {\[\d+\]} "$from $to" {[*]}]
+    if {[dict exists $seen $key]} { continue }
+    dict set seen $key 1
+    puts $summary [format "%.1f %s %s" [get_property $path slack] $from $to]
+    if {[dict size $seen] == 10} { break }
+  }
+}
+
+close $summary
+endef

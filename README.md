@@ -96,6 +96,11 @@ and -16 and offset 1. Each names the make target that measured it.
 | Frame error rate with early decision over without, raw BER 0.000874 and limit 3 (4,000 codewords) | 0.99 | at most 1.2 | `make ed-fer` |
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
 
+| Full-size synthesis (default build, ASAP7, OpenROAD flow): cells, area | 512,636 cells, 183,457 um2 (61,780 um2 of cells, 121,677 um2 of macros: 339 fakeregfile_128x64, 17 fakeram7_64x256) | | `make synth` |
+| Worst setup slack at the slow corner on the synthesized netlist, 2,604 ps clock | -521.7 ps (posterior bank address mux to 80 macro pins) | at least 0 | `make synth` |
+| Worst logic-to-logic setup slack at the slow corner | +223.5 ps | at least 0 | `make synth` |
+| Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to macro write data) | at least 0 | `make synth` |
+
 The early-decision figures come from the reference model. The RTL matches the
 model bit for bit, including the three write counters, in the
 `early_decision` and `throughput` tests of `make test`.
@@ -111,9 +116,10 @@ fails, or a weakness found in review, with its reason.
 | Soft-read acceptance not yet run | The lower-rate code, the floating-point sum-product decoder and the 0.25 dB comparison over 2,000 codewords are not written yet. Two- and three-plane input is built and checked against the model by the `soft` test. |
 | Fail-fast bound checked on the default code only | The lower-rate code does not exist yet. The `fail_fast` test measures from the last input beat and its worst job used 0.991 of its bound, so the margin is thin. |
 | Coverage, formal and mutant targets not in CI | `make coverage`, `make formal` and `make mutants` are not written yet. |
-| Layout not run | `make pnr` is written for the reduced build but has not been run to completion. |
+| `make synth` fails its slack check | The posterior bank address and enable, selected by the bank owner state, drive 80 macro pins through one unbuffered cell (-521.7 ps at the slow corner). Gate resizing alone on the netlist gives +372.7 ps worst, so the path needs buffering or a registered, duplicated select per bank. The -1.9 ps hold at the macro write pins comes before clock-tree hold repair. |
+| Layout not run to completion | `make pnr` on the reduced build stopped in clock-tree synthesis after 64 minutes. The reduced build is about 88,000 cells, because the job queue, scheduler and ingest logic do not shrink with Z, so layout must move to a smaller configuration or to unit-by-unit runs. |
+| `pslverr` misses timing after placement | On the reduced build the `paddr` to `pslverr` path misses by 29.5 ps at the slow corner with 30 % port budgets. It is combinational through the submit checks and should be registered. |
 | Each input frame starts two cycles late | `nyl_ingest` registers TID and then looks it up, so a 144-beat frame takes 146 cycles. Loading still hides behind decoding. |
-| `pslverr` is combinational from `pwdata` | The submit checks (tag compare and fence lookup) take about 0.85 ns at the slow corner, which leaves about 1.7 ns for the APB input and output delays together. |
 | Code table copies use one entry per macro word | The wrapper checks parity over the whole word, so packing entries would raise false parity errors on unwritten neighbours. Each copy uses 25 macro tiles with 17 of 64 bits used. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
