@@ -96,15 +96,19 @@ and -16 and offset 1. Each names the make target that measured it.
 | Frame error rate with early decision over without, raw BER 0.000874 and limit 3 (4,000 codewords) | 0.99 | at most 1.2 | `make ed-fer` |
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
 
-| Full-size synthesis (default build, ASAP7, OpenROAD flow): cells, area | 512,636 cells, 183,457 um2 (61,780 um2 of cells, 121,677 um2 of macros: 339 fakeregfile_128x64, 17 fakeram7_64x256) | | `make synth` |
-| Worst setup slack at the slow corner on the synthesized netlist, 2,604 ps clock | -521.7 ps (posterior bank address mux to 80 macro pins) | at least 0 | `make synth` |
-| Worst logic-to-logic setup slack at the slow corner | +223.5 ps | at least 0 | `make synth` |
-| Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to macro write data) | at least 0 | `make synth` |
-
 The early-decision figures come from the reference model. The RTL matches the
 model bit for bit, including the three write counters, in the
 `early_decision` and `throughput` tests of `make test`.
 
+The synthesis figures below are for the full-size default build at one clock
+of 2,604 ps, timed on the synthesized netlist before placement.
+
+| Figure | Measured | Target | Make target |
+| --- | --- | --- | --- |
+| Full-size synthesis (default build, ASAP7, OpenROAD flow): cells, area | 512,636 cells, 183,457 um2 (61,780 um2 of cells, 121,677 um2 of macros: 339 fakeregfile_128x64, 17 fakeram7_64x256) | | `make synth` |
+| Worst setup slack at the slow corner | -521.7 ps (posterior bank address mux to 80 macro pins) | at least 0 | `make synth` |
+| Worst logic-to-logic setup slack at the slow corner | +223.5 ps | at least 0 | `make synth` |
+| Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to macro write data) | at least 0 | `make synth` |
 
 ## Known issues
 
