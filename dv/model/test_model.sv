@@ -381,6 +381,24 @@ module test_model;
   // ===========================================================================
 
   // Z = 4, two layers of three edges, offset 2, early decision at threshold 30
+  // One hand-worked layer visit against its expected state and write counts
+  function automatic void check_visit(nyl_ref_decoder decoder, int visit, int expected[16],
+                                      bit expected_frozen[16], int unsat, bit clean,
+                                      int posterior_writes, int sign_writes, int magnitude_writes);
+    foreach (expected[position]) begin
+      check(int'(decoder.posterior[position]) == expected[position], $sformatf(
+            "visit %0d posterior %0d is %0d", visit, position, decoder.posterior[position]));
+      check(decoder.frozen[position] == expected_frozen[position], $sformatf(
+            "visit %0d frozen %0d", visit, position));
+    end
+    check(decoder.visit_unsat == unsat && decoder.visit_clean == clean, $sformatf(
+          "visit %0d count and clean flag", visit));
+    check(
+        decoder.posterior_writes == posterior_writes && decoder.sign_writes == sign_writes &&
+              decoder.magnitude_writes == magnitude_writes,
+        $sformatf("visit %0d writes", visit));
+  endfunction
+
   task automatic test_layer_update();
     nyl_code code;
     nyl_ref_decoder decoder;
@@ -427,48 +445,18 @@ module test_model;
     decoder.visit(0, 1);
     expected = '{13, 26, -9, -14, 14, -24, 39, -120, 39, 13, -31, -9, 20, 20, 20, 20};
     expected_frozen = '{10: 1'b1, default: 1'b0};
-    foreach (expected[position]) begin
-      check(int'(decoder.posterior[position]) == expected[position], $sformatf(
-            "visit 1 posterior %0d is %0d", position, decoder.posterior[position]));
-      check(decoder.frozen[position] == expected_frozen[position], $sformatf(
-            "visit 1 frozen %0d", position));
-    end
-    check(decoder.visit_unsat == 3 && !decoder.visit_clean, "visit 1 count");
-    check(
-        decoder.posterior_writes == 12 && decoder.sign_writes == 12 &&
-              decoder.magnitude_writes == 4,
-        "visit 1 writes");
+    check_visit(decoder, 1, expected, expected_frozen, 3, 1'b0, 12, 12, 4);
 
     // Layer 0 again, old messages subtracted
     decoder.visit(0, 1);
     expected_frozen = '{6: 1'b1, 7: 1'b1, 8: 1'b1, 10: 1'b1, default: 1'b0};
-    foreach (expected[position]) begin
-      check(int'(decoder.posterior[position]) == expected[position], $sformatf(
-            "visit 2 posterior %0d is %0d", position, decoder.posterior[position]));
-      check(decoder.frozen[position] == expected_frozen[position], $sformatf(
-            "visit 2 frozen %0d", position));
-    end
-    check(decoder.visit_unsat == 0 && decoder.visit_clean, "visit 2 clean");
-    check(
-        decoder.posterior_writes == 23 && decoder.sign_writes == 24 &&
-              decoder.magnitude_writes == 8,
-        "visit 2 writes");
+    check_visit(decoder, 2, expected, expected_frozen, 0, 1'b1, 23, 24, 8);
 
     // Layer 1, first visit, with freezes and releases
     decoder.visit(1, 1);
     expected = '{13, 26, -9, -14, 32, -13, 39, -120, 39, -5, -31, -27, -9, 27, 32, 9};
     expected_frozen = '{4: 1'b1, 7: 1'b1, 8: 1'b1, 14: 1'b1, default: 1'b0};
-    foreach (expected[position]) begin
-      check(int'(decoder.posterior[position]) == expected[position], $sformatf(
-            "visit 3 posterior %0d is %0d", position, decoder.posterior[position]));
-      check(decoder.frozen[position] == expected_frozen[position], $sformatf(
-            "visit 3 frozen %0d", position));
-    end
-    check(decoder.visit_unsat == 2 && !decoder.visit_clean, "visit 3 count");
-    check(
-        decoder.posterior_writes == 33 && decoder.sign_writes == 36 &&
-              decoder.magnitude_writes == 12,
-        "visit 3 writes");
+    check_visit(decoder, 3, expected, expected_frozen, 2, 1'b0, 33, 36, 12);
 
     // Layer 0 in iteration 2, with a release, new freezes and a flip
     decoder.visit(0, 2);
@@ -482,32 +470,12 @@ module test_model;
         14: 1'b1,
         default: 1'b0
     };
-    foreach (expected[position]) begin
-      check(int'(decoder.posterior[position]) == expected[position], $sformatf(
-            "visit 4 posterior %0d is %0d", position, decoder.posterior[position]));
-      check(decoder.frozen[position] == expected_frozen[position], $sformatf(
-            "visit 4 frozen %0d", position));
-    end
-    check(decoder.visit_unsat == 1 && !decoder.visit_clean, "visit 4 count");
-    check(
-        decoder.posterior_writes == 43 && decoder.sign_writes == 48 &&
-              decoder.magnitude_writes == 16,
-        "visit 4 writes");
+    check_visit(decoder, 4, expected, expected_frozen, 1, 1'b0, 43, 48, 16);
 
     // Layer 0 again, a frozen lane whose applied bit is already clear writes no sign
     decoder.visit(0, 2);
     expected_frozen[7] = 1'b1;
-    foreach (expected[position]) begin
-      check(int'(decoder.posterior[position]) == expected[position], $sformatf(
-            "visit 5 posterior %0d is %0d", position, decoder.posterior[position]));
-      check(decoder.frozen[position] == expected_frozen[position], $sformatf(
-            "visit 5 frozen %0d", position));
-    end
-    check(decoder.visit_unsat == 0 && decoder.visit_clean, "visit 5 clean");
-    check(
-        decoder.posterior_writes == 50 && decoder.sign_writes == 58 &&
-              decoder.magnitude_writes == 20,
-        "visit 5 writes");
+    check_visit(decoder, 5, expected, expected_frozen, 0, 1'b1, 50, 58, 20);
 
     // Iteration limit zero
     cfg.limit = 0;
