@@ -1,3 +1,4 @@
+nyl_ram_1r1w_checker.sv
 nyl_code_table_checker.sv
 nyl_banks_checker.sv
 nyl_jobq_checker.sv

@@ -101,18 +101,30 @@ module nyl_ram_1p #(
   // ===========================================================================
 
 `ifdef NYL_ASAP7_MACROS
-  // Tiles are fakeram7_64x256 up to 64 words and fakeram7_256x256 beyond. The
-  // macros have no write mask, so every write stores the whole word and a
-  // partial wr_mask is honored only by the flop array.
-  if (UseMacro) begin : gen_macros
-    localparam int unsigned TileDepth = (Depth <= 64) ? 64 : 256;
-    localparam int unsigned TileAddrW = $clog2(TileDepth);
-    localparam int unsigned TileWidth = 256;
-    localparam int unsigned RowTiles = (Depth + TileDepth - 1) / TileDepth;
-    localparam int unsigned ColTiles = (StoredW + TileWidth - 1) / TileWidth;
-    localparam int unsigned PaddedW = ColTiles * TileWidth;
-    localparam int unsigned RowSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
+  // Tiles are fakeram7_64x256 up to 64 words and fakeram7_256x256 beyond
+  localparam int unsigned TileDepth = (Depth <= 64) ? 64 : 256;
+  localparam int unsigned TileAddrW = $clog2(TileDepth);
+  localparam int unsigned TileWidth = 256;
+  localparam int unsigned TileBitW = 8;
+  localparam int unsigned RowTiles = (Depth + TileDepth - 1) / TileDepth;
+  localparam int unsigned ColTiles = (StoredW + TileWidth - 1) / TileWidth;
+  localparam int unsigned PaddedW = ColTiles * TileWidth;
+  localparam int unsigned RowSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
 
+`ifndef SYNTHESIS
+  // Fault flips queued per tile, applied by the tile block in the same step
+  typedef struct packed {
+    logic [31:0] word;
+    logic [31:0] bit_index;
+  } flip_t;
+
+  flip_t tile_flips[RowTiles*ColTiles][$];
+  event  tile_flip_event;
+`endif
+
+  // The macros have no write mask, so every write stores the whole word and a
+  // partial wr_mask is honored only by the flop array
+  if (UseMacro) begin : gen_macros
     logic [ PaddedW-1:0]              tile_wdata;
     logic [RowTiles-1:0][PaddedW-1:0] tile_rdata;
     logic [ RowSelW-1:0]              row;
@@ -143,6 +155,16 @@ module nyl_ram_1p #(
               .wd_in  (tile_wdata[col*TileWidth+:TileWidth]),
               .rd_out (tile_rdata[tile_row][col*TileWidth+:TileWidth])
           );
+
+`ifndef SYNTHESIS
+          always @(tile_flip_event) begin
+            while (tile_flips[tile_row*ColTiles+col].size() != 0) begin
+              flip_t flip;
+              flip = tile_flips[tile_row*ColTiles+col].pop_front();
+              u_tile.fault_flip(flip.word, flip.bit_index);
+            end
+          end
+`endif
         end else begin : gen_large
           fakeram7_256x256 u_tile (
               .clk    (clk),
@@ -152,12 +174,22 @@ module nyl_ram_1p #(
               .wd_in  (tile_wdata[col*TileWidth+:TileWidth]),
               .rd_out (tile_rdata[tile_row][col*TileWidth+:TileWidth])
           );
+
+`ifndef SYNTHESIS
+          always @(tile_flip_event) begin
+            while (tile_flips[tile_row*ColTiles+col].size() != 0) begin
+              flip_t flip;
+              flip = tile_flips[tile_row*ColTiles+col].pop_front();
+              u_tile.fault_flip(flip.word, flip.bit_index);
+            end
+          end
+`endif
         end
       end
     end
 
-    // The tile output holds through writes and idle cycles, so the word needs
-    // no extra register
+    // The tile output is valid only in the cycle after a read, which is when
+    // the users take it
     assign rd_word = StoredW'(tile_rdata[rd_row_q]);
 
 `ifndef SYNTHESIS
@@ -179,14 +211,18 @@ module nyl_ram_1p #(
 
 `ifndef SYNTHESIS
   function automatic void fault_flip(input int unsigned word_addr, input int unsigned bit_index);
-    if (UseMacro) begin
-      $fatal(1, "%m: fault_flip needs the flop model of this array");
-    end else if (word_addr >= Depth || bit_index >= StoredW) begin
+    if (word_addr >= Depth || bit_index >= StoredW) begin
       $fatal(1, "%m: fault_flip(%0d, %0d) is outside the array", word_addr, bit_index);
-    end else if (bit_index < Width) begin
-      mem[word_addr].data[bit_index] = ~mem[word_addr].data[bit_index];
+    end else if (!UseMacro) begin
+      mem[word_addr][bit_index] = ~mem[word_addr][bit_index];
     end else begin
-      mem[word_addr].parity[bit_index-Width] = ~mem[word_addr].parity[bit_index-Width];
+`ifdef NYL_ASAP7_MACROS
+      flip_t flip;
+      flip.word      = 32'(word_addr & (TileDepth - 1));
+      flip.bit_index = 32'(bit_index & (TileWidth - 1));
+      tile_flips[(word_addr>>TileAddrW)*ColTiles+(bit_index>>TileBitW)].push_back(flip);
+      ->tile_flip_event;
+`endif
     end
   endfunction
 `endif

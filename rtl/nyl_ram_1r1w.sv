@@ -7,6 +7,7 @@ module nyl_ram_1r1w #(
     parameter int unsigned Depth   = 128,
     parameter int unsigned Width   = 64,
     parameter int unsigned Granule = 64,
+    parameter int unsigned Pack    = 1,
     parameter int unsigned AddrW   = $clog2(Depth)
 ) (
     input  logic                     clk,
@@ -22,32 +23,87 @@ module nyl_ram_1r1w #(
 );
 
   // ===========================================================================
-  // Stored word
+  // Stored word and row
   // ===========================================================================
 
+  // Pack words share one stored row, each with its own parity and write mask.
+  // Pack must be a power of two, so the low address bits select the word.
   localparam int unsigned Granules = Width / Granule;
   localparam int unsigned StoredW = Width + Granules;
+  localparam int unsigned SlotW = $clog2(Pack);
+  localparam int unsigned SlotSelW = (Pack > 1) ? SlotW : 1;
+  localparam int unsigned Rows = (Depth + Pack - 1) / Pack;
+  localparam int unsigned RowAddrW = (Rows > 1) ? $clog2(Rows) : 1;
 
 `ifdef NYL_ASAP7_MACROS
-  localparam bit UseMacro = Depth * StoredW > 4096;
+  localparam bit UseMacro = Rows * Pack * StoredW > 4096;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
+
+  if (Pack != (1 << SlotW)) begin : gen_pack_check
+    $error("nyl_ram_1r1w: Pack must be a power of two");
+  end
 
   typedef struct packed {
     logic [Granules-1:0] parity;
     logic [Width-1:0]    data;
   } stored_t;
 
-  stored_t wr_word;
-  stored_t rd_word;
+  typedef stored_t [Pack-1:0] row_t;
+
+  stored_t                            wr_word;
+  stored_t                            rd_word;
+  row_t                               wr_row_word;
+  row_t                               rd_row_word;
+  logic    [   Pack-1:0][Granules-1:0] wr_row_mask;
+  logic    [RowAddrW-1:0]              wr_row;
+  logic    [RowAddrW-1:0]              rd_row;
+  logic    [SlotSelW-1:0]              wr_slot;
+  logic    [SlotSelW-1:0]              rd_slot;
 
   assign wr_word.data = wr_data;
+  assign wr_row_word  = {Pack{wr_word}};
+
+  assign wr_row  = RowAddrW'(int'(wr_addr) >> SlotW);
+  assign rd_row  = RowAddrW'(int'(rd_addr) >> SlotW);
+  assign wr_slot = SlotSelW'(int'(wr_addr) & (Pack - 1));
+  assign rd_slot = SlotSelW'(int'(rd_addr) & (Pack - 1));
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Pack; slot++) begin
+      wr_row_mask[slot] = (wr_slot == SlotSelW'(slot)) ? wr_mask : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Word select
+  // ===========================================================================
+
+  if (Pack > 1) begin : gen_slot
+    logic [SlotSelW-1:0] rd_slot_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_slot_q <= '0;
+      end else if (rd_en) begin
+        rd_slot_q <= rd_slot;
+      end
+    end
+
+    assign rd_word = rd_row_word[rd_slot_q];
+  end else begin : gen_no_slot
+    logic unused_slot;
+
+    assign unused_slot = rd_slot[0];
+    assign rd_word     = rd_row_word[0];
+  end
 
   // ===========================================================================
   // Parity
   // ===========================================================================
 
+  // Only the word read is checked, so unwritten words of its row raise nothing
   nyl_ram_parity #(
       .Width  (Width),
       .Granule(Granule)
@@ -68,15 +124,17 @@ module nyl_ram_1r1w #(
   // The array is written from a plain always block so that the fault hook can
   // also write it. It has no reset, so a word reads with random parity until it
   // is first written.
-  stored_t mem[Depth];
+  row_t mem[Rows];
 
   if (!UseMacro) begin : gen_flops
     always @(posedge clk) begin
       if (wr_en) begin
-        for (int unsigned g = 0; g < Granules; g++) begin
-          if (wr_mask[g]) begin
-            mem[wr_addr].data[g*Granule+:Granule] <= wr_word.data[g*Granule+:Granule];
-            mem[wr_addr].parity[g] <= wr_word.parity[g];
+        for (int unsigned slot = 0; slot < Pack; slot++) begin
+          for (int unsigned g = 0; g < Granules; g++) begin
+            if (wr_row_mask[slot][g]) begin
+              mem[wr_row][slot].data[g*Granule+:Granule] <= wr_row_word[slot].data[g*Granule+:Granule];
+              mem[wr_row][slot].parity[g] <= wr_row_word[slot].parity[g];
+            end
           end
         end
       end
@@ -84,12 +142,9 @@ module nyl_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_word <= mem[rd_addr];
+        rd_row_word <= mem[rd_row];
       end
     end
-
-    logic unused_reset;
-    assign unused_reset = rst_n;
   end
 
   // ===========================================================================
@@ -97,39 +152,55 @@ module nyl_ram_1r1w #(
   // ===========================================================================
 
 `ifdef NYL_ASAP7_MACROS
-  if (UseMacro) begin : gen_macros
-    localparam int unsigned TileDepth = 128;
-    localparam int unsigned TileWidth = 64;
-    localparam int unsigned TileAddrW = 7;
-    localparam int unsigned RowTiles = (Depth + TileDepth - 1) / TileDepth;
-    localparam int unsigned ColTiles = (StoredW + TileWidth - 1) / TileWidth;
-    localparam int unsigned PaddedW = ColTiles * TileWidth;
-    localparam int unsigned RowSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
+  // Tiles are fakeregfile_128x64
+  localparam int unsigned RowW = Pack * StoredW;
+  localparam int unsigned TileDepth = 128;
+  localparam int unsigned TileWidth = 64;
+  localparam int unsigned TileAddrW = 7;
+  localparam int unsigned TileBitW = 6;
+  localparam int unsigned RowTiles = (Rows + TileDepth - 1) / TileDepth;
+  localparam int unsigned ColTiles = (RowW + TileWidth - 1) / TileWidth;
+  localparam int unsigned PaddedW = ColTiles * TileWidth;
+  localparam int unsigned TileSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
 
+`ifndef SYNTHESIS
+  // Fault flips queued per tile, applied by the tile block in the same step
+  typedef struct packed {
+    logic [31:0] word;
+    logic [31:0] bit_index;
+  } flip_t;
+
+  flip_t tile_flips[RowTiles*ColTiles][$];
+  event  tile_flip_event;
+`endif
+
+  if (UseMacro) begin : gen_macros
     logic [ PaddedW-1:0]              tile_wdata;
     logic [ PaddedW-1:0]              tile_wmask;
     logic [RowTiles-1:0][PaddedW-1:0] tile_rdata;
-    logic [ RowSelW-1:0]              wr_row;
-    logic [ RowSelW-1:0]              rd_row;
-    logic [ RowSelW-1:0]              rd_row_q;
+    logic [TileSelW-1:0]              wr_tile;
+    logic [TileSelW-1:0]              rd_tile;
+    logic [TileSelW-1:0]              rd_tile_q;
 
     always_comb begin
-      tile_wdata = PaddedW'(wr_word);
+      tile_wdata = PaddedW'(wr_row_word);
       tile_wmask = '0;
-      for (int unsigned g = 0; g < Granules; g++) begin
-        tile_wmask[g*Granule+:Granule] = {Granule{wr_mask[g]}};
-        tile_wmask[Width+g] = wr_mask[g];
+      for (int unsigned slot = 0; slot < Pack; slot++) begin
+        for (int unsigned g = 0; g < Granules; g++) begin
+          tile_wmask[slot*StoredW+g*Granule+:Granule] = {Granule{wr_row_mask[slot][g]}};
+          tile_wmask[slot*StoredW+Width+g] = wr_row_mask[slot][g];
+        end
       end
     end
 
-    assign wr_row = RowSelW'(int'(wr_addr) >> TileAddrW);
-    assign rd_row = RowSelW'(int'(rd_addr) >> TileAddrW);
+    assign wr_tile = TileSelW'(int'(wr_row) >> TileAddrW);
+    assign rd_tile = TileSelW'(int'(rd_row) >> TileAddrW);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rd_row_q <= '0;
+        rd_tile_q <= '0;
       end else if (rd_en) begin
-        rd_row_q <= rd_row;
+        rd_tile_q <= rd_tile;
       end
     end
 
@@ -137,25 +208,39 @@ module nyl_ram_1r1w #(
       for (genvar col = 0; col < ColTiles; col++) begin : gen_col
         fakeregfile_128x64 u_tile (
             .rclk     (clk),
-            .ren_in   (rd_en && (rd_row == RowSelW'(row))),
-            .raddr_in (TileAddrW'(rd_addr)),
+            .ren_in   (rd_en && (rd_tile == TileSelW'(row))),
+            .raddr_in (TileAddrW'(rd_row)),
             .rdata_out(tile_rdata[row][col*TileWidth+:TileWidth]),
             .wclk     (clk),
-            .wen_in   (wr_en && (wr_row == RowSelW'(row))),
-            .waddr_in (TileAddrW'(wr_addr)),
+            .wen_in   (wr_en && (wr_tile == TileSelW'(row))),
+            .waddr_in (TileAddrW'(wr_row)),
             .wdata_in (tile_wdata[col*TileWidth+:TileWidth]),
             .wmask_in (tile_wmask[col*TileWidth+:TileWidth])
         );
+
+`ifndef SYNTHESIS
+        always @(tile_flip_event) begin
+          while (tile_flips[row*ColTiles+col].size() != 0) begin
+            flip_t flip;
+            flip = tile_flips[row*ColTiles+col].pop_front();
+            u_tile.fault_flip(flip.word, flip.bit_index);
+          end
+        end
+`endif
       end
     end
 
-    // The tile output holds between reads, so the word needs no extra register
-    assign rd_word = StoredW'(tile_rdata[rd_row_q]);
+    // The tile output is valid only in the cycle after a read, which is when
+    // the users take it
+    assign rd_row_word = RowW'(tile_rdata[rd_tile_q]);
 
     logic unused_flops;
     assign unused_flops = ^mem[0];
   end
 `endif
+
+  logic unused_reset;
+  assign unused_reset = rst_n;
 
   // ===========================================================================
   // Fault hook
@@ -163,14 +248,24 @@ module nyl_ram_1r1w #(
 
 `ifndef SYNTHESIS
   function automatic void fault_flip(input int unsigned word_addr, input int unsigned bit_index);
-    if (UseMacro) begin
-      $fatal(1, "%m: fault_flip needs the flop model of this array");
-    end else if (word_addr >= Depth || bit_index >= StoredW) begin
+    int unsigned slot;
+    slot = word_addr & (Pack - 1);
+    if (word_addr >= Depth || bit_index >= StoredW) begin
       $fatal(1, "%m: fault_flip(%0d, %0d) is outside the array", word_addr, bit_index);
-    end else if (bit_index < Width) begin
-      mem[word_addr].data[bit_index] = ~mem[word_addr].data[bit_index];
+    end else if (!UseMacro) begin
+      mem[word_addr>>SlotW][slot][bit_index] = ~mem[word_addr>>SlotW][slot][bit_index];
     end else begin
-      mem[word_addr].parity[bit_index-Width] = ~mem[word_addr].parity[bit_index-Width];
+`ifdef NYL_ASAP7_MACROS
+      int unsigned row;
+      int unsigned row_bit;
+      flip_t       flip;
+      row            = word_addr >> SlotW;
+      row_bit        = slot * StoredW + bit_index;
+      flip.word      = 32'(row & (TileDepth - 1));
+      flip.bit_index = 32'(row_bit & (TileWidth - 1));
+      tile_flips[(row>>TileAddrW)*ColTiles+(row_bit>>TileBitW)].push_back(flip);
+      ->tile_flip_event;
+`endif
     end
   endfunction
 `endif
