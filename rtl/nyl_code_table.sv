@@ -25,13 +25,17 @@ module nyl_code_table
   localparam int unsigned Depth = NumCodes * MaxEdges;
   localparam int unsigned AddrW = $clog2(Depth);
 
+  // Two entries share each stored row, each with its own parity and write
+  // mask, so a copy needs 13 macro tiles rather than 25
+  localparam int unsigned EntriesPerRow = 2;
+
   // ===========================================================================
   // Address map
   // ===========================================================================
 
   // Codes are placed back to back at a stride of 800 entries rather than 1,024,
-  // which needs 25 macro tiles per copy instead of 32. The stride is 25 x 32,
-  // so the code adds 16 + 8 + 1 times its index to the upper entry bits.
+  // which saves a fifth of the rows. The stride is 25 x 32, so the code adds
+  // 16 + 8 + 1 times its index to the upper entry bits.
   localparam int unsigned StrideShift = 5;
   localparam int unsigned BlockW = AddrW - StrideShift;
 
@@ -62,7 +66,8 @@ module nyl_code_table
   nyl_ram_1r1w #(
       .Depth  (Depth),
       .Width  (EntryW),
-      .Granule(EntryW)
+      .Granule(EntryW),
+      .Pack   (EntriesPerRow)
   ) u_copy_a (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -83,7 +88,8 @@ module nyl_code_table
   nyl_ram_1r1w #(
       .Depth  (Depth),
       .Width  (EntryW),
-      .Granule(EntryW)
+      .Granule(EntryW),
+      .Pack   (EntriesPerRow)
   ) u_copy_b (
       .clk    (clk),
       .rst_n  (rst_n),
