@@ -42,8 +42,9 @@ check-tools:
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILD_NAMES))
 LINT_SLANG     := $(addprefix lint-slang-,$(BUILD_NAMES))
+LINT_MACROS    := lint-macros-default lint-macros-reduced
 
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+lint: $(LINT_VERILATOR) $(LINT_SLANG) $(LINT_MACROS)
 	@echo "lint: all builds clean"
 
 lint-verilator-%: check-tools
@@ -55,6 +56,14 @@ lint-verilator-%: check-tools
 lint-slang-%: check-tools
 	slang --top nyl_top -F rtl/nyl.f $(call build_gen,$*) --error-limit 50 \
 	  -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
+
+# The macro variant of the memory wrappers, with the simulation models of
+# dv/macros standing in for the platform macros
+lint-macros-%: check-tools
+	verilator --lint-only -Wall --timing --top-module nyl_top +define+NYL_ASAP7_MACROS \
+	  dv/macros/*.sv -F rtl/nyl.f $(call build_gen,$*)
+	slang --top nyl_top -DNYL_ASAP7_MACROS dv/macros/*.sv -F rtl/nyl.f $(call build_gen,$*) \
+	  --error-limit 50 -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
 
 # =============================================================================
 # Elaboration

@@ -4,13 +4,19 @@
 # =============================================================================
 
 # -----------------------------------------------------------------------------
-# Configurations: testbench parameters
+# Configurations: testbench parameters and memory models
 # -----------------------------------------------------------------------------
 
+# The default and reduced builds map large arrays to the macro tiles that
+# synthesis uses and simulate them with the models of dv/macros. The minimal
+# build keeps the flop arrays, so both wrapper variants are run.
+MACRO_MODELS := $(wildcard $(ROOT)/dv/macros/*.sv)
+MACRO_SIM    := +define+NYL_ASAP7_MACROS $(MACRO_MODELS)
+
 SIM_CONFIGS := default minimal reduced
-default_SIM := -GLANES=256 -GED=1 -GSOFT=1
+default_SIM := -GLANES=256 -GED=1 -GSOFT=1 $(MACRO_SIM)
 minimal_SIM := -GLANES=256 -GED=0 -GSOFT=0
-reduced_SIM := -GLANES=32 -GED=1 -GSOFT=1
+reduced_SIM := -GLANES=32 -GED=1 -GSOFT=1 $(MACRO_SIM)
 
 SIM_DIR      := $(BUILD)/sim
 TEST_DIR     := $(BUILD)/test
@@ -24,7 +30,8 @@ SIM_FLAGS := --binary --timing --assert -j 0 --timescale 1ns/1ps --top-module ny
 
 SIM_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f \
                           $(ROOT)/dv/tb/*.sv $(ROOT)/dv/tb/*.svh $(ROOT)/dv/tb/*.f \
-                          $(ROOT)/dv/tb/*.vlt $(ROOT)/dv/model/*.sv $(ROOT)/dv/model/*.svh) \
+                          $(ROOT)/dv/tb/*.vlt $(ROOT)/dv/model/*.sv $(ROOT)/dv/model/*.svh \
+                          $(ROOT)/dv/macros/*.sv) \
                $(ROOT)/dv/sim.mk
 
 SIM_RUN := $(PYTHON) $(ROOT)/dv/tools/run_tests.py --sim-dir $(SIM_DIR) --cases \
