@@ -54,14 +54,31 @@ is given here. Payloads are the packed structs of ``nyl_pkg``.
 
 Every memory sits behind ``nyl_ram_1r1w`` or ``nyl_ram_1p``. The wrappers
 store one even parity bit per write granule and check it on every read. Read
-data and its parity flag appear the cycle after the read enable and are held
-until the next read. A write is visible to a read issued in the next cycle,
-and a read of an address written in the same cycle returns the old data. In
-simulation the array is a plain array that is never reset, so an unwritten
-word has random parity, and the function ``fault_flip(addr, bit_index)``
-flips one stored bit for fault tests. For synthesis with
-``NYL_ASAP7_MACROS`` defined, arrays above 4,096 bits are tiled from the
-ASAP7 macros.
+data and its parity flag appear the cycle after the read enable and are valid
+in that cycle only, because the macros do not hold their output. A write is
+visible to a read issued in the next cycle. An array of more than 4,096 bits
+must never be read at the row written in the same cycle, which a bound checker
+asserts. A ``nyl_ram_1r1w`` with ``Pack`` above one stores that many words in
+each row, each with its own parity bit and write mask, and checks only the word
+read, so unwritten neighbours raise no error.
+
+Without ``NYL_ASAP7_MACROS`` the array is a plain array of flops that is never
+reset, so an unwritten word has random parity. With the define, arrays of more
+than 4,096 bits are tiled from the ASAP7 macros in the table below, and the
+rest stay in flops. The simulation function ``fault_flip(addr, bit_index)``
+flips one stored bit for fault tests, in the flop array or in the tile and row
+that hold the bit.
+
+======================  ================  =============================================
+Macro                   Wrapper           Ports
+======================  ================  =============================================
+``fakeregfile_128x64``  ``nyl_ram_1r1w``  One read and one write port, bit write mask
+``fakeram7_64x256``     ``nyl_ram_1p``    One port, no write mask, up to 64 words
+``fakeram7_256x256``    ``nyl_ram_1p``    One port, no write mask, above 64 words
+======================  ================  =============================================
+
+Because the one-port macros have no write mask, a macro-mapped ``nyl_ram_1p``
+accepts only a full or empty write mask.
 
 The memories are given in the table below, for Z = 256.
 
@@ -75,6 +92,9 @@ Q FIFO             80     256 lanes x (applied, frozen,     whole word   ``nyl_r
                           sign, Q) and the entry fields
 Code table x2      3,200  column, shift                     one entry    ``nyl_ram_1r1w``
 =================  =====  ================================  ===========  =================
+
+The code table copies store two entries per row, so each copy takes 13
+register file tiles (1,600 rows of 34 bits) where one entry per row took 25.
 
 The frozen bit of the posterior lane, the applied bit of the sign lane and
 the applied and frozen bits of the Q FIFO lane are stored only in builds with

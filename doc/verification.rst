@@ -103,13 +103,24 @@ The testbench is built in the three configurations of the table below. The
 codes are chosen by the circulant size, so every test runs in every
 configuration.
 
-=========  =====  ==============  ==========  ====================================
-Config     Lanes  Early decision  Soft input  Codes
-=========  =====  ==============  ==========  ====================================
-default    256    built           built       ``default``, ``hazard``
-minimal    256    removed         removed     ``default``, ``hazard``
-reduced    32     built           built       ``small``, ``small_hazard``
-=========  =====  ==============  ==========  ====================================
+=========  =====  ==============  ==========  ====================================  ============
+Config     Lanes  Early decision  Soft input  Codes                                 Memories
+=========  =====  ==============  ==========  ====================================  ============
+default    256    built           built       ``default``, ``hazard``               macro models
+minimal    256    removed         removed     ``default``, ``hazard``               flop arrays
+reduced    32     built           built       ``small``, ``small_hazard``           macro models
+=========  =====  ==============  ==========  ====================================  ============
+
+The default and reduced builds define ``NYL_ASAP7_MACROS``, so their large
+arrays are the macro tiles that synthesis uses, simulated with the models in
+``dv/macros``. The models were written from the pin lists and timing arcs of
+the platform's Liberty and LEF views. They start with random contents, make
+the read data random on the first clock edge without a read, and return random
+data for a read of the word written in the same cycle, so a design that reads
+an unwritten word, relies on held read data or reads during a write fails.
+The minimal build keeps the flop arrays, so both wrapper variants run in
+``make test``. The unit test of ``nyl_cnu`` uses the macro models and the core
+test of the ``nyl_sched`` unit test uses the flop arrays.
 
 2. Checks on every run
 ======================
@@ -312,7 +323,9 @@ applies them on the falling clock edge, so no read or write of the same cycle
 races a flip. Every flipped bit is a data bit. It lies below eight times the
 lane count in the posterior banks, below the lane count in the other lane
 memories and below bit 16 in the code tables. The instances reached from
-``nyl_tb`` are given in the table below.
+``nyl_tb`` are given in the table below. On a macro-mapped array the wrapper
+passes the flip to the tile and row that hold the bit, and the tile applies it
+in the same time step.
 
 =====================  ========================================  ===========================
 Memory                 Instance                                  Word address
@@ -329,7 +342,9 @@ Code table copy B      ``dut.u_code_table.u_copy_b``             Slot * 800 + en
 4. Cover points
 ===============
 
-The cover properties of ``nyl_tb`` are given in the table below. They are
+The cover properties of ``nyl_tb`` are given in the table below. On a macro-mapped array the wrapper
+passes the flip to the tile and row that hold the bit, and the tile applies it
+in the same time step. They are
 counted by Verilator with ``--coverage-user``.
 
 ===========================  =========================================================

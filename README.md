@@ -125,7 +125,6 @@ fails, or a weakness found in review, with its reason.
 | Layout not run to completion | `make pnr` on the reduced build stopped in clock-tree synthesis after 64 minutes. The reduced build is about 88,000 cells, because the job queue, scheduler and ingest logic do not shrink with Z, so layout must move to a smaller configuration or to unit-by-unit runs. |
 | `pslverr` misses timing after placement | On the reduced build the `paddr` to `pslverr` path misses by 29.5 ps at the slow corner with 30 % port budgets. It is combinational through the submit checks and should be registered. |
 | Each input frame starts two cycles late | `nyl_ingest` registers TID and then looks it up, so a 144-beat frame takes 146 cycles. Loading still hides behind decoding. |
-| Code table copies use one entry per macro word | The wrapper checks parity over the whole word, so packing entries would raise false parity errors on unwritten neighbours. Each copy uses 25 macro tiles with 17 of 64 bits used. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
