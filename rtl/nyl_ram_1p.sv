@@ -119,7 +119,7 @@ module nyl_ram_1p #(
   } flip_t;
 
   flip_t tile_flips[RowTiles*ColTiles][$];
-  event  tile_flip_event;
+  event tile_flip_event;
 `endif
 
   // The macros have no write mask, so every write stores the whole word and a

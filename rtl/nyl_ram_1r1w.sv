@@ -52,21 +52,21 @@ module nyl_ram_1r1w #(
 
   typedef stored_t [Pack-1:0] row_t;
 
-  stored_t                            wr_word;
-  stored_t                            rd_word;
-  row_t                               wr_row_word;
-  row_t                               rd_row_word;
-  logic    [   Pack-1:0][Granules-1:0] wr_row_mask;
-  logic    [RowAddrW-1:0]              wr_row;
-  logic    [RowAddrW-1:0]              rd_row;
-  logic    [SlotSelW-1:0]              wr_slot;
-  logic    [SlotSelW-1:0]              rd_slot;
+  stored_t                              wr_word;
+  stored_t                              rd_word;
+  row_t                                 wr_row_word;
+  row_t                                 rd_row_word;
+  logic    [    Pack-1:0][Granules-1:0] wr_row_mask;
+  logic    [RowAddrW-1:0]               wr_row;
+  logic    [RowAddrW-1:0]               rd_row;
+  logic    [SlotSelW-1:0]               wr_slot;
+  logic    [SlotSelW-1:0]               rd_slot;
 
   assign wr_word.data = wr_data;
-  assign wr_row_word  = {Pack{wr_word}};
+  assign wr_row_word = {Pack{wr_word}};
 
-  assign wr_row  = RowAddrW'(int'(wr_addr) >> SlotW);
-  assign rd_row  = RowAddrW'(int'(rd_addr) >> SlotW);
+  assign wr_row = RowAddrW'(int'(wr_addr) >> SlotW);
+  assign rd_row = RowAddrW'(int'(rd_addr) >> SlotW);
   assign wr_slot = SlotSelW'(int'(wr_addr) & (Pack - 1));
   assign rd_slot = SlotSelW'(int'(rd_addr) & (Pack - 1));
 
@@ -171,7 +171,7 @@ module nyl_ram_1r1w #(
   } flip_t;
 
   flip_t tile_flips[RowTiles*ColTiles][$];
-  event  tile_flip_event;
+  event tile_flip_event;
 `endif
 
   if (UseMacro) begin : gen_macros

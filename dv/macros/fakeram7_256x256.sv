@@ -15,7 +15,7 @@ module fakeram7_256x256 (
   localparam int unsigned Words = 256;
   localparam int unsigned Bits = 256;
 
-  logic [Bits-1:0] mem      [Words];
+  logic [Bits-1:0] mem       [Words];
   logic            read_held;
 
   function automatic logic [Bits-1:0] random_word();

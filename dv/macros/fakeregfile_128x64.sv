@@ -18,7 +18,7 @@ module fakeregfile_128x64 (
   localparam int unsigned Words = 128;
   localparam int unsigned Bits = 64;
 
-  logic [Bits-1:0] mem      [Words];
+  logic [Bits-1:0] mem       [Words];
   logic            read_held;
 
   function automatic logic [Bits-1:0] random_word();
