@@ -145,51 +145,103 @@ module nyl_banks
   // Port routing
   // ===========================================================================
 
-  logic [NumBanks-1:0] owner_ingest;
-  logic [NumBanks-1:0] owner_core;
-  logic [NumBanks-1:0] owner_out;
+  // A bank is built from slices, each with its own RAM wrapper, so that one
+  // address or enable net reaches the macros of one slice only (ten tiles)
+  // rather than all 80 tiles of a full-size bank. A slice fills whole 64-bit
+  // macro words with its lanes and their parity bits, so the slicing adds no
+  // macro: 32 lanes of 10 stored bits, or 64 lanes of 9 without early decision.
+  localparam int unsigned StoredLaneW = LaneW + 1;
+  localparam int unsigned WholeLanes = ((32 * StoredLaneW) % 64 == 0) ? 32 : 64;
+  localparam int unsigned SliceLanes = (Lanes % WholeLanes == 0) ? WholeLanes : Lanes;
+  localparam int unsigned Slices = Lanes / SliceLanes;
+  localparam int unsigned SliceW = SliceLanes * LaneW;
 
-  logic [NumBanks-1:0] ram_wr_en;
-  logic [NumBanks-1:0][ColW-1:0] ram_wr_addr;
-  logic [NumBanks-1:0][Lanes-1:0] ram_wr_mask;
-  nyl_post_lane_t [NumBanks-1:0][Lanes-1:0] ram_wr_lanes;
-  logic [NumBanks-1:0] ram_rd_en;
-  logic [NumBanks-1:0][ColW-1:0] ram_rd_addr;
+  typedef struct packed {
+    logic ingest;
+    logic core;
+    logic out;
+  } bank_owner_t;
+
+  bank_owner_t    [NumBanks-1:0]                       owner;
+  bank_owner_t    [NumBanks-1:0]                       owner_d;
+  bank_owner_t    [NumBanks-1:0][Slices-1:0]           slice_owner_q;
+
+  logic           [NumBanks-1:0][Slices-1:0]           ram_wr_en;
+  logic           [NumBanks-1:0][Slices-1:0][ColW-1:0] ram_wr_addr;
+  logic           [NumBanks-1:0][ Lanes-1:0]           ram_wr_mask;
+  nyl_post_lane_t [NumBanks-1:0][ Lanes-1:0]           ram_wr_lanes;
+  logic           [NumBanks-1:0][Slices-1:0]           ram_rd_en;
+  logic           [NumBanks-1:0][Slices-1:0][ColW-1:0] ram_rd_addr;
 
   // Owner by state
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      owner_ingest[b] = bank_loading[b] || bank_ready[b];
-      owner_core[b]   = bank_decoding[b];
-      owner_out[b]    = bank_output[b];
+      owner[b].ingest   = bank_loading[b] || bank_ready[b];
+      owner[b].core     = bank_decoding[b];
+      owner[b].out      = bank_output[b];
+      owner_d[b].ingest = (bank_state_d[b] == BankLoading) || (bank_state_d[b] == BankReady);
+      owner_d[b].core   = bank_state_d[b] == BankDecoding;
+      owner_d[b].out    = bank_state_d[b] == BankOutput;
     end
   end
 
-  // Enables and address muxes
+  // Every slice keeps its own registered copy of the owner, which selects its
+  // address and enables. The keep attribute stops synthesis from merging the
+  // copies back into one flop, and with it the address muxes of all slices.
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_owner
+    for (genvar s = 0; s < Slices; s++) begin : gen_slice
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slice_owner_q[b][s] <= '0;
+        end else begin
+          slice_owner_q[b][s] <= owner_d[b];
+        end
+      end
+    end
+  end
+
+  // Enables and address muxes per slice
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      ram_wr_en[b] = (owner_ingest[b] && ingest_banks_wr_en && (ingest_banks_bank == 1'(b)))
-                  || (owner_core[b] && core_banks_wr_en && (core_banks_bank == 1'(b)));
-      ram_rd_en[b] = (owner_ingest[b] && ingest_banks_rd_en && (ingest_banks_bank == 1'(b)))
-                  || (owner_core[b] && core_banks_rd_en && (core_banks_bank == 1'(b)))
-                  || (owner_out[b] && out_banks_rd_en && (out_banks_bank == 1'(b)));
+      for (int unsigned s = 0; s < Slices; s++) begin
+        ram_wr_en[b][s] = (slice_owner_q[b][s].ingest && ingest_banks_wr_en
+                           && (ingest_banks_bank == 1'(b)))
+                       || (slice_owner_q[b][s].core && core_banks_wr_en
+                           && (core_banks_bank == 1'(b)));
+        ram_rd_en[b][s] = (slice_owner_q[b][s].ingest && ingest_banks_rd_en
+                           && (ingest_banks_bank == 1'(b)))
+                       || (slice_owner_q[b][s].core && core_banks_rd_en
+                           && (core_banks_bank == 1'(b)))
+                       || (slice_owner_q[b][s].out && out_banks_rd_en
+                           && (out_banks_bank == 1'(b)));
 
-      if (owner_core[b]) begin
-        ram_wr_addr[b]  = core_banks_wr_addr;
+        if (slice_owner_q[b][s].core) begin
+          ram_wr_addr[b][s] = core_banks_wr_addr;
+        end else begin
+          ram_wr_addr[b][s] = ingest_banks_wr_addr;
+        end
+
+        if (slice_owner_q[b][s].core) begin
+          ram_rd_addr[b][s] = core_banks_rd_addr;
+        end else if (slice_owner_q[b][s].out) begin
+          ram_rd_addr[b][s] = out_banks_rd_addr;
+        end else begin
+          ram_rd_addr[b][s] = ingest_banks_rd_addr;
+        end
+      end
+    end
+  end
+
+  // Write data and masks
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (owner[b].core) begin
         ram_wr_mask[b]  = core_banks_wr_mask;
         ram_wr_lanes[b] = core_banks_wr_data;
       end else begin
-        ram_wr_addr[b]  = ingest_banks_wr_addr;
         ram_wr_mask[b]  = ingest_banks_wr_mask;
         ram_wr_lanes[b] = ingest_banks_wr_data;
-      end
-
-      if (owner_core[b]) begin
-        ram_rd_addr[b] = core_banks_rd_addr;
-      end else if (owner_out[b]) begin
-        ram_rd_addr[b] = out_banks_rd_addr;
-      end else begin
-        ram_rd_addr[b] = ingest_banks_rd_addr;
       end
     end
   end
@@ -198,10 +250,10 @@ module nyl_banks
   // Memories
   // ===========================================================================
 
-  logic           [NumBanks-1:0][WordW-1:0] ram_wr_data;
-  logic           [NumBanks-1:0][WordW-1:0] ram_rd_data;
-  logic           [NumBanks-1:0]            ram_rd_perr;
-  nyl_post_lane_t [NumBanks-1:0][Lanes-1:0] ram_rd_lanes;
+  logic           [NumBanks-1:0][ WordW-1:0] ram_wr_data;
+  logic           [NumBanks-1:0][ WordW-1:0] ram_rd_data;
+  logic           [NumBanks-1:0][Slices-1:0] ram_rd_perr;
+  nyl_post_lane_t [NumBanks-1:0][ Lanes-1:0] ram_rd_lanes;
 
   // Without early decision the frozen bit is not stored and reads back as zero
   if (EarlyDecision) begin : gen_frozen
@@ -235,22 +287,24 @@ module nyl_banks
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    nyl_ram_1r1w #(
-        .Depth  (MaxCols),
-        .Width  (WordW),
-        .Granule(LaneW)
-    ) u_ram (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .wr_en  (ram_wr_en[b]),
-        .wr_addr(ram_wr_addr[b]),
-        .wr_mask(ram_wr_mask[b]),
-        .wr_data(ram_wr_data[b]),
-        .rd_en  (ram_rd_en[b]),
-        .rd_addr(ram_rd_addr[b]),
-        .rd_data(ram_rd_data[b]),
-        .rd_perr(ram_rd_perr[b])
-    );
+    for (genvar s = 0; s < Slices; s++) begin : gen_slice
+      nyl_ram_1r1w #(
+          .Depth  (MaxCols),
+          .Width  (SliceW),
+          .Granule(LaneW)
+      ) u_ram (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .wr_en  (ram_wr_en[b][s]),
+          .wr_addr(ram_wr_addr[b][s]),
+          .wr_mask(ram_wr_mask[b][s*SliceLanes+:SliceLanes]),
+          .wr_data(ram_wr_data[b][s*SliceW+:SliceW]),
+          .rd_en  (ram_rd_en[b][s]),
+          .rd_addr(ram_rd_addr[b][s]),
+          .rd_data(ram_rd_data[b][s*SliceW+:SliceW]),
+          .rd_perr(ram_rd_perr[b][s])
+      );
+    end
   end
 
   // ===========================================================================
@@ -287,10 +341,56 @@ module nyl_banks
   end
 
   assign banks_ingest_rd_data = ram_rd_lanes[ingest_read_bank_s1];
-  assign banks_ingest_rd_perr = ram_rd_perr[ingest_read_bank_s1];
+  assign banks_ingest_rd_perr = |ram_rd_perr[ingest_read_bank_s1];
   assign banks_core_rd_data   = ram_rd_lanes[core_read_bank_s1];
-  assign banks_core_rd_perr   = ram_rd_perr[core_read_bank_s1];
+  assign banks_core_rd_perr   = |ram_rd_perr[core_read_bank_s1];
   assign banks_out_rd_data    = ram_rd_lanes[out_read_bank_s1];
-  assign banks_out_rd_perr    = ram_rd_perr[out_read_bank_s1];
+  assign banks_out_rd_perr    = |ram_rd_perr[out_read_bank_s1];
+
+  // ===========================================================================
+  // Fault hook
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  typedef struct {
+    int unsigned word_addr;
+    int unsigned bit_index;
+  } fault_t;
+
+  fault_t fault_pending[NumBanks*Slices][$];
+  event   fault_event;
+
+  // Bits are numbered as in one bank-wide stored word: the data of every lane
+  // first, then one parity bit per lane. The request is handed to the slice
+  // that holds the bit, whose wrapper is reached only by a constant index.
+  function automatic void fault_flip(input int unsigned bank, input int unsigned word_addr,
+                                     input int unsigned bit_index);
+    int unsigned slice;
+    int unsigned slice_bit;
+    if (bank >= NumBanks || bit_index >= WordW + Lanes) begin
+      $fatal(1, "%m: fault_flip(%0d, %0d, %0d) is outside the banks", bank, word_addr, bit_index);
+    end else if (bit_index < WordW) begin
+      slice     = bit_index / SliceW;
+      slice_bit = bit_index % SliceW;
+    end else begin
+      slice     = (bit_index - WordW) / SliceLanes;
+      slice_bit = SliceW + (bit_index - WordW) % SliceLanes;
+    end
+    fault_pending[bank*Slices+slice].push_back('{word_addr: word_addr, bit_index: slice_bit});
+    ->fault_event;
+  endfunction
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_fault
+    for (genvar s = 0; s < Slices; s++) begin : gen_slice
+      always @(fault_event) begin
+        while (fault_pending[b*Slices+s].size() != 0) begin
+          fault_t request;
+          request = fault_pending[b*Slices+s].pop_front();
+          gen_bank[b].gen_slice[s].u_ram.fault_flip(request.word_addr, request.bit_index);
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

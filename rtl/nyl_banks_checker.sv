@@ -4,30 +4,34 @@
 // =============================================================================
 
 /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
-module nyl_banks_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       ingest_banks_claim_valid,
-    input logic       ingest_banks_claim_bank,
-    input logic       ingest_core_tok_valid,
-    input logic       core_ingest_tok_ready,
-    input logic       ingest_core_tok_bank,
-    input logic       core_out_tok_valid,
-    input logic       core_out_tok_bank,
-    input logic       out_ingest_release_valid,
-    input logic       out_ingest_release_bank,
-    input logic       ingest_banks_bank,
-    input logic       ingest_banks_rd_en,
-    input logic       ingest_banks_wr_en,
-    input logic       core_banks_bank,
-    input logic       core_banks_rd_en,
-    input logic       core_banks_wr_en,
-    input logic       out_banks_bank,
-    input logic       out_banks_rd_en,
-    input logic [1:0] bank_loading,
-    input logic [1:0] bank_ready,
-    input logic [1:0] bank_decoding,
-    input logic [1:0] bank_output
+module nyl_banks_checker #(
+    parameter int unsigned Slices = 1
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        ingest_banks_claim_valid,
+    input logic                        ingest_banks_claim_bank,
+    input logic                        ingest_core_tok_valid,
+    input logic                        core_ingest_tok_ready,
+    input logic                        ingest_core_tok_bank,
+    input logic                        core_out_tok_valid,
+    input logic                        core_out_tok_bank,
+    input logic                        out_ingest_release_valid,
+    input logic                        out_ingest_release_bank,
+    input logic                        ingest_banks_bank,
+    input logic                        ingest_banks_rd_en,
+    input logic                        ingest_banks_wr_en,
+    input logic                        core_banks_bank,
+    input logic                        core_banks_rd_en,
+    input logic                        core_banks_wr_en,
+    input logic                        out_banks_bank,
+    input logic                        out_banks_rd_en,
+    input logic [1:0]                  bank_loading,
+    input logic [1:0]                  bank_ready,
+    input logic [1:0]                  bank_decoding,
+    input logic [1:0]                  bank_output,
+    input logic [1:0][       2:0]      owner,
+    input logic [1:0][Slices-1:0][2:0] slice_owner_q
 );
 
   logic [1:0] bank_free;
@@ -117,6 +121,17 @@ module nyl_banks_checker (
       bank_output[b] |=> bank_output[b] || bank_free[b]);
   end
 
+  // ===========================================================================
+  // Slice copies of the owner
+  // ===========================================================================
+
+  for (genvar b = 0; b < 2; b++) begin : gen_owner
+    for (genvar s = 0; s < Slices; s++) begin : gen_slice
+      a_slice_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) slice_owner_q[b][s] == owner[b]);
+    end
+  end
+
   a_one_loading :
   assert property (@(posedge clk) disable iff (!rst_n) !(&bank_loading));
 
@@ -134,7 +149,9 @@ module nyl_banks_checker (
 
 endmodule
 
-bind nyl_banks nyl_banks_checker u_nyl_banks_checker (
+bind nyl_banks nyl_banks_checker #(
+    .Slices(Slices)
+) u_nyl_banks_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .ingest_banks_claim_valid(ingest_banks_claim_valid),
@@ -157,5 +174,7 @@ bind nyl_banks nyl_banks_checker u_nyl_banks_checker (
     .bank_loading            (bank_loading),
     .bank_ready              (bank_ready),
     .bank_decoding           (bank_decoding),
-    .bank_output             (bank_output)
+    .bank_output             (bank_output),
+    .owner                   (owner),
+    .slice_owner_q           (slice_owner_q)
 );

@@ -185,8 +185,8 @@ module nyl_tb;
       nyl_fault_t request;
       request = fault_requests.pop_front();
       case (request.target)
-        FaultBank0: dut.u_banks.gen_bank[0].u_ram.fault_flip(request.word, request.bit_index);
-        FaultBank1: dut.u_banks.gen_bank[1].u_ram.fault_flip(request.word, request.bit_index);
+        FaultBank0: dut.u_banks.fault_flip(0, request.word, request.bit_index);
+        FaultBank1: dut.u_banks.fault_flip(1, request.word, request.bit_index);
         FaultSign: dut.u_core.u_cnu.u_sign_mem.fault_flip(request.word, request.bit_index);
         FaultMagnitude: dut.u_core.u_cnu.u_mag_mem.fault_flip(request.word, request.bit_index);
         FaultQFifo: dut.u_core.u_cnu.u_q_fifo.fault_flip(request.word, request.bit_index);
