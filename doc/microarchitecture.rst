@@ -210,6 +210,15 @@ routes each bank's ports from its owner: ``nyl_ingest`` in LOADING,
 ``nyl_core`` in DECODING and ``nyl_out`` in OUTPUT. Its checker asserts that
 no user addresses a bank it does not own.
 
+Each bank is built from slices of 32 lanes (64 lanes without early decision),
+and every slice has its own wrapper and its own registered copy of the owner
+select. An address or enable net therefore reaches the ten macro tiles of one
+slice rather than the 80 tiles of a full-size bank. The copies are loaded from
+the next bank state, so they change in the same cycle as the state, and the
+checker asserts that they match it. The fault hook of the banks is
+``nyl_banks.fault_flip(bank, addr, bit_index)``, with the bits of one bank word
+numbered as if it were one wrapper.
+
 4. Core
 =======
 
