@@ -5,6 +5,7 @@
 # =============================================================================
 
 import argparse
+import os
 import re
 import sys
 
@@ -15,8 +16,9 @@ NO_PATH = 1e20
 
 LINE_FORMS = {
     "design": rf"(name|variant|stage|period_ps|runtime_s)\s+({NAME})",
-    "cells": rf"(cells|cell_area_um2|macro_area_um2|area_um2)\s+({NUMBER})",
+    "cells": rf"(cells|cell_area_um2|macro_area_um2|area_um2|macro_types)\s+({NUMBER})",
     "macros": rf"({NAME})\s+(\d+)",
+    "ports": rf"(inputs|outputs|input_no_min|input_no_max|output_no_min|output_no_max)\s+(\d+)",
     "route": rf"(unrouted_nets|drc_violations)\s+(\d+)",
     "slack": rf"(WC|BC)\s+(setup|hold)\s+({NUMBER})",
     "paths": rf"({NUMBER})\s+({NAME})\s+({NAME})",
@@ -24,7 +26,9 @@ LINE_FORMS = {
 
 REQUIRED = {
     "design": {"name", "variant", "stage", "period_ps", "runtime_s"},
-    "cells": {"cells", "cell_area_um2", "macro_area_um2", "area_um2"},
+    "cells": {"cells", "cell_area_um2", "macro_area_um2", "area_um2", "macro_types"},
+    "ports": {"inputs", "outputs", "input_no_min", "input_no_max", "output_no_min",
+              "output_no_max"},
     "slack": {("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")},
 }
 
@@ -63,17 +67,30 @@ def check(sections):
 
     design = dict(need("design"))
     cells = dict(need("cells"))
+    ports = dict(need("ports"))
     macros = need("macros")
     slack = {(corner, kind): float(value) for corner, kind, value in need("slack")}
 
     for name, keys in REQUIRED.items():
-        found = {"design": design, "cells": cells, "slack": slack}[name]
+        found = {"design": design, "cells": cells, "ports": ports, "slack": slack}[name]
         for key in sorted(keys - set(found)):
             label = " ".join(key) if isinstance(key, tuple) else key
             errors.append(f"section '{name}' lacks {label}")
 
-    if not macros:
+    # A configuration that lists macros must find them in the netlist
+    listed = int(float(cells.get("macro_types", "0")))
+    if listed and not macros:
         errors.append("no macros in the netlist")
+    elif not listed and macros:
+        errors.append("macros in the netlist that the configuration does not list")
+
+    for direction in ("input", "output"):
+        if int(ports.get(f"{direction}s", "0")) == 0:
+            errors.append(f"no {direction} ports found")
+        for min_max in ("min", "max"):
+            count = int(ports.get(f"{direction}_no_{min_max}", "0"))
+            if count:
+                errors.append(f"{count} {direction} ports without a {min_max} delay")
 
     for key, value in sorted(slack.items()):
         if value >= NO_PATH:
@@ -102,6 +119,45 @@ def check(sections):
     return errors
 
 
+def check_reports(folder, stage):
+    """The timer's own reports must be present and hold a slack line."""
+    errors = []
+    names = [f"nyl_{stage}_{corner}_{kind}.rpt"
+             for corner in ("WC", "BC") for kind in ("setup", "hold")]
+    for name in names:
+        path = os.path.join(folder, name)
+        try:
+            with open(path, encoding="utf-8") as handle:
+                text = handle.read()
+        except OSError as error:
+            errors.append(f"report {path}: {error.strerror}")
+            continue
+        if not re.search(rf"^\s*{NUMBER}\s+slack \((MET|VIOLATED)\)", text, re.MULTILINE):
+            errors.append(f"report {path}: no slack line")
+        elif "VIOLATED" in text:
+            errors.append(f"report {path}: violated path")
+    ports = os.path.join(folder, f"nyl_{stage}_ports.rpt")
+    if not os.path.isfile(ports):
+        errors.append(f"report {ports}: missing")
+    return errors
+
+
+def check_cells(stat, limit):
+    """Cell count of a synthesized netlist against the layout limit."""
+    try:
+        with open(stat, encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError as error:
+        return None, [f"{stat}: {error.strerror}"]
+    counts = re.findall(r"^\s*(\d+)\s+\S+\s+cells$", text, re.MULTILINE)
+    if len(counts) != 1:
+        return None, [f"{stat}: expected one cell count, found {len(counts)}"]
+    cells = int(counts[0])
+    if cells > limit:
+        return cells, [f"{cells} cells after synthesis, above the layout limit of {limit}"]
+    return cells, []
+
+
 def show(sections):
     design = dict(sections.get("design", []))
     cells = dict(sections.get("cells", []))
@@ -111,6 +167,8 @@ def show(sections):
           f"(cells {cells.get('cell_area_um2')}, macros {cells.get('macro_area_um2')})")
     for name, count in sections.get("macros", []):
         print(f"  {count:>5} x {name}")
+    ports = dict(sections.get("ports", []))
+    print(f"  ports {ports.get('inputs')} in, {ports.get('outputs')} out")
     for name, value in sections.get("route", []):
         print(f"  {name} {value}")
     for corner, kind, value in sections.get("slack", []):
@@ -123,8 +181,26 @@ def show(sections):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("summary", help="summary written by the timing script")
+    parser.add_argument("summary", nargs="?", help="summary written by the timing script")
+    parser.add_argument("--reports", help="folder holding the timing reports of the summary")
+    parser.add_argument("--synth-stat", help="synthesis statistics to check against --max-cells")
+    parser.add_argument("--max-cells", type=int, help="most cells a layout run may take")
     args = parser.parse_args()
+
+    if args.synth_stat:
+        if args.max_cells is None:
+            parser.error("--synth-stat needs --max-cells")
+        cells, errors = check_cells(args.synth_stat, args.max_cells)
+        if cells is not None:
+            print(f"{args.synth_stat}: {cells} cells, limit {args.max_cells}")
+        for error in errors:
+            print(f"check_reports: FAIL {error}")
+        if not errors:
+            print("check_reports: pass")
+        return 1 if errors else 0
+
+    if not args.summary:
+        parser.error("a summary or --synth-stat is needed")
 
     try:
         sections = parse(args.summary)
@@ -134,6 +210,9 @@ def main():
 
     show(sections)
     errors = check(sections)
+    if args.reports:
+        stage = dict(sections.get("design", [])).get("stage", "")
+        errors += check_reports(args.reports, stage)
     for error in errors:
         print(f"check_reports: FAIL {error}")
     if not errors:

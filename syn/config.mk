@@ -1,21 +1,70 @@
 # =============================================================================
 # config.mk
-# OpenROAD flow configuration for nyl_top on ASAP7
+# OpenROAD flow configuration for Nylon-LDPC units on ASAP7
 # =============================================================================
+
+# The whole block is synthesized and timed as nyl_top. A layout takes one unit
+# at a time (NYL_UNIT), because the flow's clock tree and router steps do not
+# finish on the whole block within the run limits.
 
 NYL_SYN   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 NYL_RTL   ?= $(abspath $(NYL_SYN)/../rtl)
+NYL_UNIT  ?= nyl_top
 NYL_LANES ?= 256
 NYL_ED    ?= 1
 NYL_SOFT  ?= 1
+
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+
+# Parameters each unit takes
+NYL_PARAMS_nyl_top        = Lanes $(NYL_LANES) EarlyDecision $(NYL_ED) SoftInput $(NYL_SOFT)
+NYL_PARAMS_nyl_jobq       = Lanes $(NYL_LANES) EarlyDecision $(NYL_ED) SoftInput $(NYL_SOFT)
+NYL_PARAMS_nyl_ingest     = Lanes $(NYL_LANES) SoftInput $(NYL_SOFT)
+NYL_PARAMS_nyl_core       = Lanes $(NYL_LANES) EarlyDecision $(NYL_ED)
+NYL_PARAMS_nyl_sched      =
+NYL_PARAMS_nyl_cnu        = Lanes $(NYL_LANES) EarlyDecision $(NYL_ED)
+NYL_PARAMS_nyl_term       = Lanes $(NYL_LANES)
+NYL_PARAMS_nyl_banks      = Lanes $(NYL_LANES) EarlyDecision $(NYL_ED)
+NYL_PARAMS_nyl_out        = Lanes $(NYL_LANES)
+NYL_PARAMS_nyl_code_table =
+
+# Macros each unit holds
+NYL_MACROS_nyl_top        = fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
+NYL_MACROS_nyl_core       = fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
+NYL_MACROS_nyl_cnu        = fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
+NYL_MACROS_nyl_banks      = fakeregfile_128x64
+NYL_MACROS_nyl_code_table = fakeregfile_128x64
+
+# Floorplan utilization in percent, lower where macros and their halos sit
+NYL_UTIL_nyl_top          = 35
+NYL_UTIL_nyl_jobq         = 45
+NYL_UTIL_nyl_ingest       = 45
+NYL_UTIL_nyl_core         = 30
+NYL_UTIL_nyl_sched        = 45
+NYL_UTIL_nyl_cnu          = 30
+NYL_UTIL_nyl_term         = 45
+NYL_UTIL_nyl_banks        = 25
+NYL_UTIL_nyl_out          = 45
+NYL_UTIL_nyl_code_table   = 25
+
+NYL_UNITS := nyl_top nyl_jobq nyl_ingest nyl_core nyl_sched nyl_cnu nyl_term nyl_banks \
+             nyl_out nyl_code_table
+
+ifeq ($(filter $(NYL_UNIT),$(NYL_UNITS)),)
+$(error unknown unit $(NYL_UNIT))
+endif
+
+NYL_MACROS := $(NYL_MACROS_$(NYL_UNIT))
 
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
 
 export PLATFORM           = asap7
-export DESIGN_NAME        = nyl_top
-export DESIGN_NICKNAME    = nyl_top
+export DESIGN_NAME        = $(NYL_UNIT)
+export DESIGN_NICKNAME    = $(NYL_UNIT)
 export FLOW_VARIANT       = lanes$(NYL_LANES)_ed$(NYL_ED)_soft$(NYL_SOFT)
 
 NYL_SOURCES := $(shell sed -e 's://.*::' -e 's:#.*::' $(NYL_RTL)/nyl.f)
@@ -25,13 +74,11 @@ export SDC_FILE           = $(NYL_SYN)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES    = -DNYL_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = Lanes $(NYL_LANES) EarlyDecision $(NYL_ED) SoftInput $(NYL_SOFT)
+export VERILOG_TOP_PARAMS = $(NYL_PARAMS_$(NYL_UNIT))
 
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
-
-NYL_MACROS := fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
 
 export ADDITIONAL_LEFS    = $(foreach m,$(NYL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS    = $(foreach m,$(NYL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
@@ -61,7 +108,7 @@ export ADDER_MAP_FILE     =
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION   = 35
+export CORE_UTILIZATION   = $(NYL_UTIL_$(NYL_UNIT))
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55

@@ -1,25 +1,48 @@
 # =============================================================================
 # constraint.sdc
-# Timing constraints for nyl_top, in ps and fF
+# Timing constraints for nyl_top and its units, in ps and fF
 # =============================================================================
 
-current_design nyl_top
+# The flow names the design being run, the whole block or one of its units
+set design nyl_top
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+}
+current_design $design
 
 # -----------------------------------------------------------------------------
 # Clock
 # -----------------------------------------------------------------------------
 
 set clk_period  2604
-set clk_latency 450
+
+# Clock tree insertion delay of each design at the fast corner, in ps. A unit
+# has a smaller tree than the whole block. Its figure is read from the tree of
+# an earlier layout of the unit where one was run, and otherwise scaled from
+# the unit's size. The fast corner is taken because hold is checked there.
+set insertion_delays {
+  nyl_top         450
+  nyl_jobq        180
+  nyl_ingest      150
+  nyl_core        250
+  nyl_sched       120
+  nyl_cnu         250
+  nyl_term        120
+  nyl_banks       150
+  nyl_out         120
+  nyl_code_table  150
+}
+set clk_latency [dict get $insertion_delays $design]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Ports are timed against a virtual clock whose source latency stands for the
-# clock tree insertion delay on the far side, taken to match this block's own
-# (about 450 ps once the tree is built). clk carries the same value as ideal
-# latency until then, so port paths are timed alike before and after. Timed
-# against clk itself, every input would show the whole insertion delay as a
-# hold miss after the tree is built.
+# clock tree insertion delay on the far side, taken to match this design's own.
+# clk carries the same value as ideal latency until the tree is built, so port
+# paths are timed alike before and after. Timed against clk itself, every
+# input would show the whole insertion delay as a hold miss after the tree is
+# built, and with a latency well above the design's own tree every output
+# would show the difference as a hold miss.
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source $clk_latency [get_clocks clk_io]
 set_clock_latency $clk_latency [get_clocks clk]
@@ -30,6 +53,8 @@ set_clock_latency $clk_latency [get_clocks clk]
 
 # The neighboring logic is given 30 % of the period on each side. The minimum
 # delays model a flop on the far side with no logic between it and the port.
+# A unit's ports take the same budgets, so two units that meet them also meet
+# the period between them.
 set input_max   [expr {0.30 * $clk_period}]
 set input_min   40
 set output_max  [expr {0.30 * $clk_period}]
@@ -49,7 +74,9 @@ set_load 4 [all_outputs]
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# rst_n is asserted and released with no relation to clk and reaches only the
-# two flops of nyl_rst_sync, which resolve its release. The synchronized reset
-# they drive is timed as a normal path.
-set_false_path -from [get_ports rst_n]
+# At the top, rst_n is asserted and released with no relation to clk and
+# reaches only the two flops of nyl_rst_sync, which resolve its release. A
+# unit's rst_n is that synchronized reset, so it is timed like any other input.
+if {$design eq "nyl_top"} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -9,21 +9,36 @@ SYN_CHECK   := $(ROOT)/syn/check_reports.py
 SYN_WORK    := $(BUILD)/syn
 SYN_STA_TCL := $(SYN_WORK)/sta.tcl
 
-# The full size is synthesized and timed, the reduced size is taken to layout
+# The full size of the whole block is synthesized and timed
 SYN_BUILD   := default
-PNR_BUILD   := reduced
 
-# One flow invocation per build, sharing one work folder
-syn_flow = cd $(SYN_WORK) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+# Layout runs one unit at a time, each below PNR_MAX_CELLS cells after
+# synthesis. The job queue does not depend on Z and is taken at full size, the
+# other units at the reduced size. The core runs as its three parts. The work
+# folder can be moved out of the build folder, for example PNR_WORK=/work/pnr.
+PNR_UNITS     := nyl_banks nyl_code_table nyl_out nyl_ingest nyl_sched nyl_term nyl_jobq \
+                 nyl_cnu
+PNR_MAX_CELLS := 40000
+PNR_CORES     ?= 3
+PNR_WORK      ?= $(BUILD)/pnr
+
+pnr_build = $(if $(filter nyl_jobq,$(1)),default,reduced)
+
+# One flow invocation: work folder, unit, build
+syn_flow = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
              -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(SYN_CONFIG) \
-             WORK_HOME=$(SYN_WORK) \
+             WORK_HOME=$(1) \
              NYL_RTL=$(ROOT)/rtl \
-             NYL_LANES=$(call build_lanes,$(1)) \
-             NYL_ED=$(call build_ed,$(1)) \
-             NYL_SOFT=$(call build_soft,$(1))
+             NYL_UNIT=$(2) \
+             NYL_LANES=$(call build_lanes,$(3)) \
+             NYL_ED=$(call build_ed,$(3)) \
+             NYL_SOFT=$(call build_soft,$(3))
 
-.PHONY: synth pnr check-flow
+# Flow folders of one run: work folder, kind, unit, build
+syn_dir = $(1)/$(2)/asap7/$(3)/lanes$(call build_lanes,$(4))_ed$(call build_ed,$(4))_soft$(call build_soft,$(4))
+
+.PHONY: synth pnr check-flow $(addprefix pnr-,$(PNR_UNITS))
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -32,7 +47,7 @@ check-flow:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
-$(SYN_WORK):
+$(SYN_WORK) $(PNR_WORK):
 	mkdir -p $@
 
 $(SYN_STA_TCL): $(SYN_MK) | $(SYN_WORK)
@@ -45,21 +60,37 @@ $(SYN_STA_TCL): $(SYN_MK) | $(SYN_WORK)
 
 synth: check-flow $(SYN_STA_TCL)
 	rm -f $(SYN_WORK)/synth_summary.txt
-	$(call syn_flow,$(SYN_BUILD)) synth
-	$(call syn_flow,$(SYN_BUILD)) run RUN_SCRIPT=$(SYN_STA_TCL) RUN_LOG_NAME_STEM=sta_synth \
-	  NYL_STAGE=synth NYL_SUMMARY=$(SYN_WORK)/synth_summary.txt
-	$(PYTHON) $(SYN_CHECK) $(SYN_WORK)/synth_summary.txt
+	$(call syn_flow,$(SYN_WORK),nyl_top,$(SYN_BUILD)) synth
+	$(call syn_flow,$(SYN_WORK),nyl_top,$(SYN_BUILD)) run RUN_SCRIPT=$(SYN_STA_TCL) \
+	  RUN_LOG_NAME_STEM=sta_synth NYL_STAGE=synth NYL_SUMMARY=$(SYN_WORK)/synth_summary.txt
+	$(PYTHON) $(SYN_CHECK) $(SYN_WORK)/synth_summary.txt \
+	  --reports $(call syn_dir,$(SYN_WORK),reports,nyl_top,$(SYN_BUILD))
 
 # =============================================================================
 # Layout
 # =============================================================================
 
-pnr: check-flow $(SYN_STA_TCL)
-	rm -f $(SYN_WORK)/pnr_summary.txt
-	$(call syn_flow,$(PNR_BUILD)) route
-	$(call syn_flow,$(PNR_BUILD)) run RUN_SCRIPT=$(SYN_STA_TCL) RUN_LOG_NAME_STEM=sta_route \
-	  NYL_STAGE=route NYL_SUMMARY=$(SYN_WORK)/pnr_summary.txt
-	$(PYTHON) $(SYN_CHECK) $(SYN_WORK)/pnr_summary.txt
+# The units run one after another, so one layout holds the machine at a time.
+# Every unit is run, and the target fails at the end if any of them failed.
+pnr: check-flow
+	failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: every unit passed"
+
+# The cell count is checked on the synthesized netlist before any layout step
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
+	rm -f $(PNR_WORK)/$*_summary.txt
+	$(call syn_flow,$(PNR_WORK),$*,$(call pnr_build,$*)) synth
+	$(PYTHON) $(SYN_CHECK) --max-cells $(PNR_MAX_CELLS) \
+	  --synth-stat $(call syn_dir,$(PNR_WORK),reports,$*,$(call pnr_build,$*))/synth_stat.txt
+	$(call syn_flow,$(PNR_WORK),$*,$(call pnr_build,$*)) NUM_CORES=$(PNR_CORES) route
+	$(call syn_flow,$(PNR_WORK),$*,$(call pnr_build,$*)) run RUN_SCRIPT=$(SYN_STA_TCL) \
+	  RUN_LOG_NAME_STEM=sta_route NYL_STAGE=route NYL_SUMMARY=$(PNR_WORK)/$*_summary.txt
+	$(PYTHON) $(SYN_CHECK) $(PNR_WORK)/$*_summary.txt \
+	  --reports $(call syn_dir,$(PNR_WORK),reports,$*,$(call pnr_build,$*))
 
 # =============================================================================
 # Timing and summary script
@@ -153,10 +184,60 @@ puts $summary "cell_area_um2   [format %.1f $cell_area]"
 puts $summary "macro_area_um2  [format %.1f $macro_area]"
 puts $summary "area_um2        [format %.1f [expr {$cell_area + $macro_area}]]"
 
+# The macro types the configuration lists, so a unit with none is told apart
+# from a netlist that lost its memories
+set listed [llength [expr {[info exists ::env(ADDITIONAL_LEFS)] ? $::env(ADDITIONAL_LEFS) : ""}]]
+puts $summary "macro_types     $listed"
+
 puts $summary "== macros"
 foreach name [lsort [dict keys $macros]] {
   puts $summary [format "%-24s %d" $name [dict get $macros $name]]
 }
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+# Every data port needs its own minimum and maximum delay. They are read back
+# from the constraints as the timer holds them, one port per line.
+set sdc_copy $reports/nyl_${stage}_ports.sdc
+write_sdc -no_timestamp $sdc_copy
+set port_delays [dict create]
+set handle [open $sdc_copy r]
+foreach line [split [read $handle] "\n"] {
+  set pattern {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{(.*)\}\]$}
+  if {[regexp $pattern $line -> direction min_max names]} {
+    foreach name $names {
+      dict set port_delays $direction $name $min_max 1
+    }
+  }
+}
+close $handle
+
+set port_report [open $reports/nyl_${stage}_ports.rpt w]
+puts $summary "== ports"
+foreach direction {input output} {
+  if {$direction eq "input"} {
+    set ports [all_inputs -no_clocks]
+  } else {
+    set ports [all_outputs]
+  }
+  set missing_min 0
+  set missing_max 0
+  foreach port $ports {
+    set name [get_full_name $port]
+    foreach min_max {min max} {
+      if {![dict exists $port_delays $direction $name $min_max]} {
+        incr missing_$min_max
+        puts $port_report "$direction $name has no $min_max delay"
+      }
+    }
+  }
+  puts $summary [format "%-15s %d" ${direction}s [llength $ports]]
+  puts $summary [format "%-15s %d" ${direction}_no_min $missing_min]
+  puts $summary [format "%-15s %d" ${direction}_no_max $missing_max]
+}
+close $port_report
 
 # -----------------------------------------------------------------------------
 # Routing
@@ -173,6 +254,10 @@ if {$stage eq "route"} {
   set handle [open $::env(REPORTS_DIR)/5_route_drc.rpt r]
   set violations [regexp -all -line {^\s*violation type:} [read $handle]]
   close $handle
+
+  # Insertion delay of the tree at both corners, against the figure the
+  # constraints take for this design
+  report_clock_latency -clocks clk -digits 1 > $reports/nyl_route_clock_latency.rpt
 
   puts $summary "== route"
   puts $summary "unrouted_nets   $unrouted"
