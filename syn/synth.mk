@@ -38,6 +38,14 @@ syn_flow = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
 # Flow folders of one run: work folder, kind, unit, build
 syn_dir = $(1)/$(2)/asap7/$(3)/lanes$(call build_lanes,$(4))_ed$(call build_ed,$(4))_soft$(call build_soft,$(4))
 
+# The gate-level test takes the reduced build's netlist
+GLS_BUILD   := reduced
+GLS_WORK    := $(BUILD)/gls
+GLS_MACROS  ?= $(ROOT)/dv/macros
+GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_TB      := $(ROOT)/dv/gls/nyl_gls_tb.sv
+GLS_NET     := $(call syn_dir,$(GLS_WORK),results,nyl_top,$(GLS_BUILD))/1_2_yosys.v
+
 .PHONY: synth pnr check-flow $(addprefix pnr-,$(PNR_UNITS))
 
 check-flow:
@@ -47,7 +55,7 @@ check-flow:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
-$(SYN_WORK) $(PNR_WORK):
+$(SYN_WORK) $(PNR_WORK) $(GLS_WORK):
 	mkdir -p $@
 
 $(SYN_STA_TCL): $(SYN_MK) | $(SYN_WORK)
@@ -91,6 +99,30 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
 	  RUN_LOG_NAME_STEM=sta_route NYL_STAGE=route NYL_SUMMARY=$(PNR_WORK)/$*_summary.txt
 	$(PYTHON) $(SYN_CHECK) $(PNR_WORK)/$*_summary.txt \
 	  --reports $(call syn_dir,$(PNR_WORK),reports,$*,$(call pnr_build,$*))
+
+# =============================================================================
+# Gate-level simulation
+# =============================================================================
+
+# The reduced build's netlist from the flow runs the gate-level test in Icarus,
+# from an unknown state, with the platform's cell models and the behavioural
+# macro models of dv/macros. The test fails on any unknown control output.
+.PHONY: gls
+
+gls: check-flow | $(GLS_WORK)
+	command -v iverilog >/dev/null || { echo "missing tool: iverilog"; exit 1; }
+	$(call syn_flow,$(GLS_WORK),nyl_top,$(GLS_BUILD)) synth
+	models="$$(ls $(GLS_MACROS)/*.v 2>/dev/null)"; \
+	  test -n "$$models" || { echo "no macro models in $(GLS_MACROS)"; exit 1; }; \
+	  iverilog -g2012 -o $(GLS_WORK)/nyl_gls_tb -s nyl_gls_tb \
+	    -P nyl_gls_tb.LANES=$(call build_lanes,$(GLS_BUILD)) \
+	    -P nyl_gls_tb.ED=$(call build_ed,$(GLS_BUILD)) \
+	    -P nyl_gls_tb.SOFT=$(call build_soft,$(GLS_BUILD)) \
+	    $(GLS_TB) $(GLS_NET) $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v $$models \
+	    > $(GLS_WORK)/compile.log 2>&1 || { tail -n 40 $(GLS_WORK)/compile.log; exit 1; }
+	cd $(GLS_WORK) && vvp -n nyl_gls_tb > run.log 2>&1 || { tail -n 40 run.log; exit 1; }
+	tail -n 20 $(GLS_WORK)/run.log
+	grep -q "^GLS PASS" $(GLS_WORK)/run.log
 
 # =============================================================================
 # Timing and summary script
