@@ -24,6 +24,7 @@ RULE = "# " + "=" * 78
 # layers. spread: keep shared columns apart (False stacks them for hazards).
 CODES = {
     "default":      dict(z=256, rows=16, info=128, edges=544, stride=3, spread=True,  seed=16144, steps=400),
+    "low_rate":     dict(z=256, rows=20, info=128, edges=553, stride=3, spread=True,  seed=20148, steps=400),
     "small":        dict(z=32,  rows=4,  info=8,   edges=33,  stride=1, spread=True,  seed=412,   steps=3000),
     "hazard":       dict(z=256, rows=8,  info=32,  edges=113, stride=1, spread=False, seed=840,   steps=0),
     "small_hazard": dict(z=32,  rows=4,  info=8,   edges=33,  stride=1, spread=False, seed=412,   steps=0),
@@ -458,7 +459,8 @@ def check(name, spec, directory, rng):
     weights = Counter(c for layer in layers for c, _ in layer)
     if (z, rows, cols) != (spec["z"], spec["rows"], spec["info"] + spec["rows"]):
         failures.append("header does not match the code specification")
-    if not (4 <= rows <= 20 and cols <= 152 and all(4 <= len(layer) <= 40 for layer in layers)):
+    if not (4 <= rows <= 20 and cols <= 152 and all(4 <= len(layer) <= 40 for layer in layers)
+            and sum(map(len, layers)) <= 800):
         failures.append("code outside the table limits")
     if any(len({c for c, _ in layer}) != len(layer) for layer in layers):
         failures.append("two circulants at one position")
@@ -510,15 +512,18 @@ def main():
     parser = argparse.ArgumentParser(description="Build or check the Nylon-LDPC code tables.")
     parser.add_argument("--check", action="store_true", help="verify the written files")
     parser.add_argument("--out", type=Path, default=CASES, help="folder of the code files")
+    parser.add_argument("--code", action="append", choices=sorted(CODES), help="one code only")
     args = parser.parse_args()
+    names = args.code or list(CODES)
     if not args.check:
         args.out.mkdir(parents=True, exist_ok=True)
-        for name, spec in CODES.items():
-            generate(name, spec, args.out)
+        for name in names:
+            generate(name, CODES[name], args.out)
         return 0
     failed = False
     rng = np.random.default_rng(1)
-    for name, spec in CODES.items():
+    for name in names:
+        spec = CODES[name]
         try:
             failures = check(name, spec, args.out, rng)
         except (OSError, ValueError, IndexError) as error:
