@@ -151,18 +151,25 @@ endclass
 // NAND page
 // =============================================================================
 
-// Bit 1 is the lower (erased) level, so a cell below a read level reads as a 1
+localparam int NumLevels = 7;
+localparam int NumBins = 8;
+localparam int HardLevel = 3;
+
+// Bit 1 is the lower (erased) level, so a cell below a read level reads as a 1.
+// Seven read levels, ascending, cut the voltage axis into eight bins. Plane 0
+// reads at the middle level. Plane 1 reads 1 between levels 1 and 5. Plane 2
+// reads 1 between levels 0 and 2 or between levels 4 and 6, so the three
+// planes give a Gray-coded bin and two planes give four bins.
 class nyl_nand;
 
   real mean_zero;
   real mean_one;
   real sigma_zero;
   real sigma_one;
-  // Hard read level (plane 0) and soft levels (plane 1 below, plane 2 above)
-  real hard_level;
-  real low_level;
-  real high_level;
+  real levels[NumLevels];
   nyl_random random;
+  // Cell voltages of the last page written
+  real voltage[];
 
   function new(int unsigned seed);
     random = new(seed);
@@ -170,11 +177,13 @@ class nyl_nand;
     mean_one = -1.0;
     sigma_zero = 0.5;
     sigma_one = 0.5;
-    hard_level = 0.0;
-    set_soft_spacing(0.25);
+    levels = '{-0.375, -0.25, -0.125, 0.0, 0.125, 0.25, 0.375};
   endfunction
 
+  // ===========================================================================
   // Distributions and levels
+  // ===========================================================================
+
   function void set_distributions(real mean_zero_value, real sigma_zero_value, real mean_one_value,
                                   real sigma_one_value);
     mean_zero  = mean_zero_value;
@@ -183,12 +192,35 @@ class nyl_nand;
     sigma_one  = sigma_one_value;
   endfunction
 
-  function void set_soft_spacing(real spacing);
-    low_level  = hard_level - spacing;
-    high_level = hard_level + spacing;
+  function real hard_level();
+    return levels[HardLevel];
   endfunction
 
-  // Symmetric levels at +1 and -1, hard read at 0, sigma solved for the error rate
+  // Levels at hard + k * spacing / 2 for k = -3 to 3, so plane 1 reads at hard +- spacing
+  function void set_soft_spacing(real spacing);
+    real hard;
+    hard = levels[HardLevel];
+    for (int level = 0; level < NumLevels; level++)
+      levels[level] = hard + 0.5 * spacing * real'(level - HardLevel);
+  endfunction
+
+  function void set_levels(real values[NumLevels]);
+    for (int level = 1; level < NumLevels; level++)
+      if (values[level] <= values[level-1]) $fatal(1, "nyl_nand: read levels not ascending");
+    levels = values;
+  endfunction
+
+  // Levels at +1 and -1 with equal sigma, given as cell-voltage SNR
+  // 10 log10(1 / sigma^2), hard level at 0 and soft steps in units of sigma
+  function void set_snr(real snr_db, real step_sigmas);
+    real sigma;
+    sigma = $pow(10.0, -snr_db / 20.0);
+    set_distributions(1.0, sigma, -1.0, sigma);
+    levels[HardLevel] = 0.0;
+    set_soft_spacing(2.0 * step_sigmas * sigma);
+  endfunction
+
+  // Levels at +1 and -1, hard level at 0, sigma solved for the error rate, soft spacing kept
   function void set_raw_ber(real ber);
     real low;
     real high;
@@ -202,81 +234,130 @@ class nyl_nand;
       if (0.5 * nyl_erfc(middle / 1.41421356237309504880) > ber) low = middle;
       else high = middle;
     end
-    spacing = (high_level - low_level) / 2.0;
+    spacing = levels[HardLevel+2] - levels[HardLevel];
     set_distributions(1.0, 1.0 / middle, -1.0, 1.0 / middle);
-    hard_level = 0.0;
+    levels[HardLevel] = 0.0;
     set_soft_spacing(spacing);
   endfunction
 
   // Hard-read error rate of the current setting
   function real raw_ber();
-    return 0.5 * ((1.0 - nyl_normal_cdf(hard_level, mean_one, sigma_one)) +
-                  nyl_normal_cdf(hard_level, mean_zero, sigma_zero));
+    return 0.5 * ((1.0 - nyl_normal_cdf(hard_level(), mean_one, sigma_one)) +
+                  nyl_normal_cdf(hard_level(), mean_zero, sigma_zero));
   endfunction
 
-  // Sense planes in stream order, planes of a column consecutive, plane 0 first
-  function void read(nyl_code code, const ref bit codeword[], input int planes,
-                     output nyl_beat_t beats[$]);
-    real voltage[];
-    nyl_beat_t beat;
-    real levels[3];
-    if (planes < 1 || planes > 3) $fatal(1, "nyl_nand: %0d planes", planes);
-    if (codeword.size() != code.n_bits()) $fatal(1, "nyl_nand: codeword size");
-    levels[0] = hard_level;
-    levels[1] = low_level;
-    levels[2] = high_level;
+  // ===========================================================================
+  // Bins
+  // ===========================================================================
 
-    voltage   = new[codeword.size()];
+  // Planes read in a bin, plane 0 in bit 0
+  static function bit [2:0] bin_index(int bin);
+    bit [2:0] index;
+    index[0] = bin < HardLevel + 1;
+    index[1] = bin >= 2 && bin < 6;
+    index[2] = bin == 1 || bin == 2 || bin == 5 || bin == 6;
+    return index;
+  endfunction
+
+  function int bin_of(real value);
+    int bin;
+    bin = 0;
+    for (int level = 0; level < NumLevels; level++) bin += int'(value >= levels[level]);
+    return bin;
+  endfunction
+
+  // P(bin | bit) from the two distributions
+  function real bin_probability(int bin, bit value);
+    real lower;
+    real upper;
+    real mean;
+    real sigma;
+    mean  = value ? mean_one : mean_zero;
+    sigma = value ? sigma_one : sigma_zero;
+    lower = (bin == 0) ? -1.0e9 : levels[bin-1];
+    upper = (bin == NumBins - 1) ? 1.0e9 : levels[bin];
+    return nyl_normal_cdf(upper, mean, sigma) - nyl_normal_cdf(lower, mean, sigma);
+  endfunction
+
+  // ===========================================================================
+  // Program and sense
+  // ===========================================================================
+
+  // Cell voltages of a page, kept until the next program
+  function void write_page(const ref bit codeword[]);
+    voltage = new[codeword.size()];
     foreach (codeword[position]) begin
       voltage[position] = codeword[position] ? mean_one + sigma_one * random.gaussian() :
           mean_zero + sigma_zero * random.gaussian();
     end
+  endfunction
 
+  // Sense planes in stream order, planes of a column consecutive, plane 0 first
+  function void sense(nyl_code code, int planes, output nyl_beat_t beats[$]);
+    nyl_beat_t beat[3];
+    bit [2:0] index;
+    if (planes < 1 || planes > 3) $fatal(1, "nyl_nand: %0d planes", planes);
+    if (voltage.size() != code.n_bits()) $fatal(1, "nyl_nand: page size");
     beats.delete();
     for (int col = 0; col < code.cols; col++) begin
-      for (int plane = 0; plane < planes; plane++) begin
-        beat = '0;
-        for (int lane = 0; lane < code.z; lane++) begin
-          beat[lane] = voltage[col*code.z+lane] < levels[plane];
-        end
-        beats.push_back(beat);
+      beat = '{default: '0};
+      for (int lane = 0; lane < code.z; lane++) begin
+        index = bin_index(bin_of(voltage[col*code.z+lane]));
+        for (int plane = 0; plane < 3; plane++) beat[plane][lane] = index[plane];
       end
+      for (int plane = 0; plane < planes; plane++) beats.push_back(beat[plane]);
     end
   endfunction
 
-  // Channel LLR of every table index, scaled and rounded to the table format
+  function void read(nyl_code code, const ref bit codeword[], input int planes,
+                     output nyl_beat_t beats[$]);
+    if (codeword.size() != code.n_bits()) $fatal(1, "nyl_nand: codeword size");
+    write_page(codeword);
+    sense(code, planes, beats);
+  endfunction
+
+  // ===========================================================================
+  // LLR table
+  // ===========================================================================
+
+  // Exact channel LLR of every table index, the bins that read alike pooled
+  function void bin_llrs(int planes, output real llr[NumLlr], output bit reachable[NumLlr]);
+    real probability_zero[NumLlr];
+    real probability_one[NumLlr];
+    bit [2:0] mask;
+    bit [2:0] index;
+    mask = 3'((1 << planes) - 1);
+    foreach (llr[entry]) begin
+      probability_zero[entry] = 0.0;
+      probability_one[entry] = 0.0;
+      reachable[entry] = 1'b0;
+    end
+    for (int bin = 0; bin < NumBins; bin++) begin
+      index = bin_index(bin) & mask;
+      reachable[index] = 1'b1;
+      probability_zero[index] += bin_probability(bin, 1'b0);
+      probability_one[index] += bin_probability(bin, 1'b1);
+    end
+    foreach (llr[entry]) begin
+      if (probability_zero[entry] < 1.0e-300) probability_zero[entry] = 1.0e-300;
+      if (probability_one[entry] < 1.0e-300) probability_one[entry] = 1.0e-300;
+      llr[entry] = $ln(probability_zero[entry] / probability_one[entry]);
+    end
+  endfunction
+
+  // Table entry round(scale * LLR), half away from zero, clipped to +-127. An
+  // unreachable index takes +1 or -1 by its plane 0.
   function void llr_table(int planes, real scale, output byte llr[NumLlr]);
-    real levels[3];
-    real lower;
-    real upper;
-    real probability_zero;
-    real probability_one;
+    real exact[NumLlr];
+    bit reachable[NumLlr];
     real value;
-    bit reads_one;
-    levels[0] = hard_level;
-    levels[1] = low_level;
-    levels[2] = high_level;
+    bin_llrs(planes, exact, reachable);
     for (int index = 0; index < NumLlr; index++) begin
-      // Voltage interval that senses as this index
-      lower = -1.0e9;
-      upper = 1.0e9;
-      for (int plane = 0; plane < planes; plane++) begin
-        reads_one = index[plane];
-        if (reads_one && levels[plane] < upper) upper = levels[plane];
-        if (!reads_one && levels[plane] > lower) lower = levels[plane];
-      end
-      if (((index >> planes) != 0) || lower >= upper) begin
-        // Unreachable index reads as its hard plane
+      if (!reachable[index]) begin
         llr[index] = index[0] ? -8'sd1 : 8'sd1;
         continue;
       end
-      probability_zero = nyl_normal_cdf(upper, mean_zero, sigma_zero) -
-          nyl_normal_cdf(lower, mean_zero, sigma_zero);
-      probability_one = nyl_normal_cdf(upper, mean_one, sigma_one) -
-          nyl_normal_cdf(lower, mean_one, sigma_one);
-      if (probability_zero < 1.0e-300) probability_zero = 1.0e-300;
-      if (probability_one < 1.0e-300) probability_one = 1.0e-300;
-      value = scale * $ln(probability_zero / probability_one);
+      value = scale * exact[index];
       value = value < 0.0 ? value - 0.5 : value + 0.5;
       if (value > 127.0) value = 127.0;
       if (value < -127.0) value = -127.0;

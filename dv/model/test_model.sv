@@ -145,7 +145,7 @@ module test_model;
     nyl_beat_t beats[$];
     nyl_beat_t column[3];
     int errors_seen;
-    int nesting_errors;
+    int bin_errors;
     real expected;
     real spread;
     byte llr[NumLlr];
@@ -158,28 +158,44 @@ module test_model;
     page.read(code, codeword, 3, beats);
     check(beats.size() == code.cols * 3, "three-plane frame length");
 
-    // Hard errors and plane nesting, plane 1 below plane 0 below plane 2
+    // Hard errors, and every lane reads as the bin of its voltage
     errors_seen = 0;
-    nesting_errors = 0;
+    bin_errors = 0;
     for (int col = 0; col < code.cols; col++) begin
       for (int plane = 0; plane < 3; plane++) column[plane] = beats[col*3+plane];
       for (int lane = 0; lane < code.z; lane++) begin
         errors_seen += int'(column[0][lane] != codeword[col*code.z+lane]);
-        nesting_errors += int'(column[1][lane] && !column[0][lane]);
-        nesting_errors += int'(column[0][lane] && !column[2][lane]);
+        bin_errors += int'({column[2][lane], column[1][lane], column[0][lane]} !=
+                           page.bin_index(page.bin_of(page.voltage[col*code.z+lane])));
       end
     end
     expected = ber * code.n_bits();
     spread   = 5.0 * $sqrt(expected);
     check(errors_seen > expected - spread && errors_seen < expected + spread, $sformatf(
           "%0d raw errors, expected about %.0f", errors_seen, expected));
-    check(nesting_errors == 0, "soft planes nest around the hard plane");
+    check(bin_errors == 0, "sensed planes match the voltage bins");
 
-    // Table signs follow the planes
+    // Gray-coded bins, plane 0 reads 1 below the hard level
+    for (int bin = 0; bin < NumBins; bin++) begin
+      check(page.bin_index(bin)[0] == (bin < NumBins / 2), $sformatf("bin %0d hard plane", bin));
+      if (bin > 0)
+        check($countones(page.bin_index(bin) ^ page.bin_index(bin - 1)) == 1, $sformatf(
+              "bins %0d and %0d differ in one plane", bin - 1, bin));
+      for (int other = 0; other < bin; other++)
+        check(page.bin_index(bin) != page.bin_index(other), $sformatf(
+              "bins %0d and %0d read alike", other, bin));
+    end
+
+    // Table signs and order follow the bins
     page.llr_table(3, 4.0, llr);
-    check(
-        llr[0] > 0 && llr[4] > 0 && llr[5] < 0 && llr[7] < 0 && llr[0] > llr[4] && llr[7] < llr[5],
-        $sformatf("soft LLR table %p", llr));
+    for (int bin = 1; bin < NumBins; bin++)
+      check(llr[page.bin_index(bin)] >= llr[page.bin_index(bin-1)], $sformatf(
+            "soft LLR table %p rises with the voltage", llr));
+    check(llr[page.bin_index(3)] < 0 && llr[page.bin_index(4)] > 0, $sformatf(
+          "soft LLR table %p signs", llr));
+    page.llr_table(2, 4.0, llr);
+    check(llr[1] < llr[3] && llr[3] < 0 && llr[2] > 0 && llr[0] > llr[2], $sformatf(
+          "two-plane LLR table %p", llr));
     page.llr_table(1, 4.0, llr);
     check(llr[0] > 0 && llr[1] == -llr[0], $sformatf("hard LLR table %p", llr));
   endtask
