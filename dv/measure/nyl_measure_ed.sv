@@ -49,6 +49,9 @@ module nyl_measure_ed;
   // Added to every seed, so settings can be tried on frames the figures never use
   int unsigned seed_offset = 0;
 
+  // Set by any figure that misses its target
+  bit missed = 1'b0;
+
   string mode      = "writes";
   string cases_dir = "dv/tests/cases";
   int    count     = 0;
@@ -212,9 +215,11 @@ module nyl_measure_ed;
     if (combined_cut >= WriteCutTarget)
       $display("PASS ed-measure combined write cut %.4f, target at least %.2f", combined_cut,
                WriteCutTarget);
-    else
+    else begin
       $display("MISS ed-measure combined write cut %.4f, target at least %.2f", combined_cut,
                WriteCutTarget);
+      missed = 1'b1;
+    end
   endfunction
 
   // ===========================================================================
@@ -287,14 +292,17 @@ module nyl_measure_ed;
     $display("METRIC %s_ratio %.3f", name, ratio);
     $display("METRIC %s_ratio_low %.3f", name, (ratio > spread) ? ratio - spread : 0.0);
     $display("METRIC %s_ratio_high %.3f", name, ratio + spread);
-    if (failures[0] == 0)
+    if (failures[0] == 0) begin
       $display("MISS ed-fer %s: no frame error without early decision, no ratio", label);
-    else if (ratio <= ErrorRatioTarget)
+      missed = 1'b1;
+    end else if (ratio <= ErrorRatioTarget) begin
       $display("PASS ed-fer %s: frame error ratio %.3f, target at most %.1f", label, ratio,
                ErrorRatioTarget);
-    else
+    end else begin
       $display("MISS ed-fer %s: frame error ratio %.3f, target at most %.1f", label, ratio,
                ErrorRatioTarget);
+      missed = 1'b1;
+    end
   endfunction
 
   // ===========================================================================
@@ -351,6 +359,7 @@ module nyl_measure_ed;
       end
       default:  $fatal(1, "nyl_measure_ed: unknown mode '%s'", mode);
     endcase
+    if (missed) $fatal(1, "nyl_measure_ed: a figure missed its target");
     $finish;
   end
 
