@@ -174,3 +174,63 @@ a frozen lane's sign entry only where its applied bit is still set, or on the
 first visit of the layer in the codeword, so every sign lane of a layer is
 written before it is used. These gates change the number of writes, never
 the result defined in section 4.
+
+7. Soft reads and the LLR table
+===============================
+
+The LLR table of a job belongs to firmware. This section gives the NAND page
+model of the testbench and the rule by which the tests and measurements build
+a table from it.
+
+7.1 Page model
+--------------
+
+A cell storing bit 0 has its voltage drawn from a Gaussian of mean +1, and a
+cell storing bit 1 (the lower, erased level) from a Gaussian of mean -1. Both
+have standard deviation sigma. The cell-voltage signal-to-noise ratio is
+``SNR = 10 log10(1 / sigma^2)`` dB, half the distance between the two means
+over sigma, and it is the dB axis of every soft-read figure. A hard read at
+voltage 0 then has the raw bit error rate ``Q(1 / sigma)``.
+
+A page is read at seven ascending levels ``t0`` to ``t6``. Level ``t3`` is the
+hard level, and the others are placed on either side of it. The measurements
+and the soft-read tests use ``t(k) = (k - 3) * 0.4 * sigma``. A plane reads 1
+as follows:
+
+- plane 0 when ``v < t3``;
+- plane 1 when ``t1 <= v < t5``;
+- plane 2 when ``t0 <= v < t2`` or ``t4 <= v < t6``.
+
+The seven levels cut the voltage axis into eight bins, and the three planes
+give each bin its own table index, in a Gray code. The bins are given in the
+table below, with ``t-1`` taken as minus infinity and ``t7`` as plus
+infinity.
+
+=====  ==================  =======  =======  =======  ===========
+Bin    Voltage             Plane 2  Plane 1  Plane 0  Table index
+=====  ==================  =======  =======  =======  ===========
+0      ``v < t0``          0        0        1        1
+1      ``t0 <= v < t1``    1        0        1        5
+2      ``t1 <= v < t2``    1        1        1        7
+3      ``t2 <= v < t3``    0        1        1        3
+4      ``t3 <= v < t4``    0        1        0        2
+5      ``t4 <= v < t5``    1        1        0        6
+6      ``t5 <= v < t6``    1        0        0        4
+7      ``t6 <= v``         0        0        0        0
+=====  ==================  =======  =======  =======  ===========
+
+A two-plane read uses planes 0 and 1, so it has the four indices 0 to 3 with
+soft levels ``t1`` and ``t5``, and a hard read has indices 0 and 1.
+
+7.2 LLR table
+-------------
+
+The channel LLR of table index x is ``L(x) = ln(P(x | 0) / P(x | 1))``, where
+``P(x | b)`` is the probability under the distribution of bit b that the
+cell reads as x, summed over every bin that reads as x with the job's planes.
+The table entry is ``round(S * L(x))``, rounded half away from zero and
+clipped to [-127, 127], where S is the table scale in steps per nat. An
+index that no bin reads as gets +1 when its plane 0 is 0 and -1 otherwise.
+The measurements and the soft-read tests use S = 4 and a min-sum offset of 2
+(half a nat). The floating-point sum-product decoder of the measurements
+takes ``L(x)`` itself as its channel LLR.
