@@ -1362,6 +1362,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_control.svh"
   `include "nyl_tb_tests_reset.svh"
   `include "nyl_tb_tests_faults.svh"
+  `include "nyl_tb_tests_soft.svh"
 
   // ===========================================================================
   // Test selection
@@ -1386,6 +1387,9 @@ package nyl_tb_pkg;
       "queues":         test_queues(env);
       "reset":          test_reset(env);
       "parity":         test_parity(env);
+      "soft_recovery":  test_soft_recovery(env);
+      "low_rate":       test_low_rate(env);
+      "soft_accept":    test_soft_accept(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
