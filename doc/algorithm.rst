@@ -193,9 +193,9 @@ over sigma, and it is the dB axis of every soft-read figure. A hard read at
 voltage 0 then has the raw bit error rate ``Q(1 / sigma)``.
 
 A page is read at seven ascending levels ``t0`` to ``t6``. Level ``t3`` is the
-hard level, and the others are placed on either side of it. The measurements
-and the soft-read tests use ``t(k) = (k - 3) * 0.4 * sigma``. A plane reads 1
-as follows:
+hard level, and the others are placed on either side of it. The soft-read
+measurements and acceptance tests use ``t(k) = (k - 3) * 0.4 * sigma``. A
+plane reads 1 as follows:
 
 - plane 0 when ``v < t3``;
 - plane 1 when ``t1 <= v < t5``;
@@ -231,6 +231,6 @@ cell reads as x, summed over every bin that reads as x with the job's planes.
 The table entry is ``round(S * L(x))``, rounded half away from zero and
 clipped to [-127, 127], where S is the table scale in steps per nat. An
 index that no bin reads as gets +1 when its plane 0 is 0 and -1 otherwise.
-The measurements and the soft-read tests use S = 4 and a min-sum offset of 2
-(half a nat). The floating-point sum-product decoder of the measurements
-takes ``L(x)`` itself as its channel LLR.
+The soft-read measurements and acceptance tests use S = 4 and a min-sum
+offset of 2 (half a nat). The floating-point sum-product decoder of the
+measurements takes ``L(x)`` itself as its channel LLR.

@@ -9,7 +9,7 @@ MEASURE_SOURCES := $(MEASURE_MODEL) $(ROOT)/dv/measure/nyl_measure_ed.sv $(ROOT)
 MEASURE_RUN     := $(MEASURE_DIR)/Vnyl_measure_ed +cases=$(ROOT)/dv/tests/cases
 SOFT_DIR        := $(MEASURE_DIR)/soft
 
-.PHONY: ed-measure ed-fer fer soft-accept
+.PHONY: ed-measure ed-fer fer soft-accept code-check
 
 # Write cut at the three-iteration point, about 15 s
 ed-measure: $(MEASURE_DIR)/Vnyl_measure_ed
@@ -44,3 +44,7 @@ $(SOFT_DIR)/Vnyl_measure_soft: $(MEASURE_MODEL) $(ROOT)/dv/measure/nyl_measure_s
 soft-accept: $(SIM_DIR)/default/Vnyl_tb
 	$(SIM_RUN) --list $(ROOT)/dv/tests/soft_accept.list --log-dir $(TEST_DIR)/soft_accept \
 	  --timeout $(LONG_TIMEOUT)
+
+# Every code file against the code design rules
+code-check:
+	$(PYTHON) $(ROOT)/dv/tools/nyl_codegen.py --check
