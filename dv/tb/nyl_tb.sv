@@ -27,6 +27,7 @@ module nyl_tb;
   nyl_axis_if in_if (.clk(clk));
   nyl_axis_if out_if (.clk(clk));
   nyl_ctrl_if ctrl_if (.clk(clk));
+  nyl_probe_if probe_if (.clk(clk));
 
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
@@ -63,6 +64,16 @@ module nyl_tb;
       .m_axis_tuser (out_if.tuser),
       .irq          (ctrl_if.irq)
   );
+
+  // Token and completion hand-overs, for timing and job state only
+  assign probe_if.core_take     = dut.ingest_core_tok_valid && dut.core_ingest_tok_ready;
+  assign probe_if.core_take_tag = dut.ingest_core_tok.job.desc.tag;
+  assign probe_if.out_take      = dut.core_out_tok_valid && dut.out_core_tok_ready;
+  assign probe_if.out_take_tag  = dut.core_out_tok.job.desc.tag;
+  assign probe_if.cpl_push      = dut.out_jobq_cpl_valid && dut.jobq_out_cpl_ready;
+  assign probe_if.cpl_push_tag  = dut.out_jobq_cpl.tag;
+  assign probe_if.bank_claim    = dut.ingest_banks_claim_valid;
+  assign probe_if.bank_release  = dut.out_ingest_release_valid;
 
   // ===========================================================================
   // Reset window
@@ -232,7 +243,7 @@ module nyl_tb;
     ctrl_if.rst_n = 1'b1;
     #0.4;
     ctrl_if.rst_n = 1'b0;
-    env = new(ctrl_if, apb_if, in_if, out_if, LANES, ED, SOFT);
+    env = new(ctrl_if, apb_if, in_if, out_if, probe_if, LANES, ED, SOFT);
     env.start();
     repeat (6) @(posedge clk);
     #0.9;

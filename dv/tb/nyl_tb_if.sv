@@ -47,3 +47,20 @@ interface nyl_ctrl_if (
   logic rst_n;
   logic irq;
 endinterface
+
+// =============================================================================
+// Internal hand-overs named in the microarchitecture specification
+// =============================================================================
+
+interface nyl_probe_if (
+    input logic clk
+);
+  logic       core_take;
+  logic [7:0] core_take_tag;
+  logic       out_take;
+  logic [7:0] out_take_tag;
+  logic       cpl_push;
+  logic [7:0] cpl_push_tag;
+  logic       bank_claim;
+  logic       bank_release;
+endinterface

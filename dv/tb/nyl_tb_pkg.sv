@@ -402,15 +402,33 @@ package nyl_tb_pkg;
     int shown_tid;
     longint unsigned beats_taken;
     longint unsigned frames_taken;
+    // Hold ready low once this many beats of a frame are taken
+    int stop_at_beat = -1;
+    // Per tag, for the frame last shown: beats presented, first cycle a beat
+    // was shown and first cycle its full-length TLAST beat was shown
+    int presented[256];
+    longint first_shown[256];
+    longint last_shown[256];
+    bit held;
 
     function new(virtual nyl_axis_if vif_handle);
       vif = vif_handle;
+      foreach (first_shown[tag]) begin
+        first_shown[tag] = -1;
+        last_shown[tag]  = -1;
+      end
     endfunction
 
     function void flush();
       frames.delete();
       current = null;
       shown_valid = 1'b0;
+      held = 1'b0;
+    endfunction
+
+    // Beats of the current frame taken so far
+    function int taken_in_frame();
+      return (current == null) ? 0 : current.beats.size();
     endfunction
 
     function bit mid_frame();
@@ -427,6 +445,20 @@ package nyl_tb_pkg;
         shown_valid = vif.tvalid === 1'b1;
         shown_last  = vif.tlast === 1'b1;
         shown_tid   = int'(vif.tid);
+
+        // A new beat is one not held from the last cycle. An early-close beat
+        // (TLAST, zero data, pass flag clear) counts as neither.
+        if (vif.tvalid === 1'b1 && !held &&
+            !(vif.tlast === 1'b1 && vif.tdata == '0 && vif.tuser !== 1'b1)) begin
+          if (current == null) begin
+            presented[shown_tid] = 0;
+            first_shown[shown_tid] = longint'(cycle);
+          end
+          presented[shown_tid]++;
+          if (vif.tlast === 1'b1) last_shown[shown_tid] = longint'(cycle);
+        end
+        held = vif.tvalid === 1'b1 && vif.tready !== 1'b1;
+
         if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
           if (current == null) begin
             current = new();
@@ -451,12 +483,138 @@ package nyl_tb_pkg;
 
         // Ready for the next cycle
         if (hold) ready = 1'b0;
+        else if (stop_at_beat >= 0 && taken_in_frame() >= stop_at_beat) ready = 1'b0;
         else if (use_credits) ready = credits > 0;
         else if (ready_percent >= 100) ready = 1'b1;
         else ready = $urandom_range(99) < ready_percent;
         vif.tready <= ready;
       end
     endtask
+
+  endclass
+
+  // ===========================================================================
+  // Internal hand-over monitor
+  // ===========================================================================
+
+  class nyl_probe;
+
+    virtual nyl_probe_if vif;
+    virtual nyl_axis_if in_vif;
+    virtual nyl_apb_if apb_vif;
+    virtual nyl_ctrl_if ctrl;
+    // Last cycle of each event per tag, -1 before the first
+    longint core_take[256];
+    longint out_take[256];
+    longint pushed[256];
+    longint unsigned pushes;
+    int banks_in_use;
+    // Input back to back: TLAST taken with a bank free, then the next beat shown
+    bit last_with_free_bank;
+    int back_to_back_checked;
+    int back_to_back_lost;
+    bit watch_input;
+    // Queue occupancy from accepted submits, pops and pushes
+    int outstanding;
+    int records;
+    // At the last SUBMIT and CPL_POP access: occupancy, refusal, a push in that cycle
+    int submit_outstanding;
+    bit submit_refused;
+    bit submit_met_push;
+    int pop_records;
+    bit pop_refused;
+    bit pop_met_push;
+    int pops_met_push;
+    int submits_met_push;
+    int pushes_at_access;
+    // Cycles the first beat waited after a TLAST beat taken with a bank free
+    int back_to_back_cycles;
+    bit back_to_back_waiting;
+
+    function new(virtual nyl_probe_if vif_handle, virtual nyl_axis_if in_handle,
+                 virtual nyl_apb_if apb_handle, virtual nyl_ctrl_if ctrl_handle);
+      vif = vif_handle;
+      in_vif = in_handle;
+      apb_vif = apb_handle;
+      ctrl = ctrl_handle;
+      foreach (core_take[tag]) begin
+        core_take[tag] = -1;
+        out_take[tag]  = -1;
+        pushed[tag]    = -1;
+      end
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (ctrl.rst_n !== 1'b1) begin
+          banks_in_use = 0;
+          last_with_free_bank = 1'b0;
+          outstanding = 0;
+          records = 0;
+          continue;
+        end
+        check_queues();
+
+        // Every frame shown right after a TLAST taken with a bank free is a
+        // job waiting, so it must be taken in that cycle
+        if (last_with_free_bank && in_vif.tvalid === 1'b1) begin
+          back_to_back_checked++;
+          if (in_vif.tready !== 1'b1) begin
+            back_to_back_lost++;
+            back_to_back_waiting = 1'b1;
+            if (watch_input) note("input frame held after a TLAST beat with a bank free");
+          end
+        end else if (back_to_back_waiting) begin
+          back_to_back_cycles++;
+          if (in_vif.tvalid === 1'b1 && in_vif.tready === 1'b1) back_to_back_waiting = 1'b0;
+        end
+        last_with_free_bank = in_vif.tvalid === 1'b1 && in_vif.tready === 1'b1 &&
+            in_vif.tlast === 1'b1 && banks_in_use < 2;
+
+        if (vif.core_take === 1'b1) core_take[vif.core_take_tag] = longint'(cycle);
+        if (vif.out_take === 1'b1) out_take[vif.out_take_tag] = longint'(cycle);
+        if (vif.cpl_push === 1'b1) begin
+          pushed[vif.cpl_push_tag] = longint'(cycle);
+          pushes++;
+        end
+        banks_in_use += int'(vif.bank_claim === 1'b1) - int'(vif.bank_release === 1'b1);
+      end
+    endtask
+
+    // A completion pushed in the cycle of a submit is seen first, and one
+    // pushed in the cycle of a pop is kept behind the records already there
+    function void check_queues();
+      bit push;
+      bit access;
+      push = vif.cpl_push === 1'b1;
+      access = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1 &&
+          apb_vif.pwrite === 1'b1 && apb_vif.pstrb == 4'hF;
+      if (push) outstanding--;
+      if (push && access) pushes_at_access++;
+      if (access && apb_vif.paddr == RegSubmit) begin
+        submit_outstanding = outstanding;
+        submit_refused = apb_vif.pslverr === 1'b1;
+        submit_met_push = push;
+        if (push && outstanding == JobDepth - 1) submits_met_push++;
+        if (outstanding >= JobDepth && !submit_refused)
+          fail($sformatf("submit accepted with %0d jobs outstanding", outstanding));
+        if (!submit_refused) outstanding++;
+      end
+      if (access && apb_vif.paddr == RegCplPop) begin
+        pop_records = records;
+        pop_refused = apb_vif.pslverr === 1'b1;
+        pop_met_push = push;
+        if (push && records == 0) pops_met_push++;
+        if (records == 0 && !pop_refused)
+          fail(push ? "pop removed a record pushed in the same cycle" :
+                      "pop of an empty completion queue accepted");
+        if (records != 0 && pop_refused)
+          fail($sformatf("pop refused with %0d records queued", records));
+        if (!pop_refused) records--;
+      end
+      if (push) records++;
+    endfunction
 
   endclass
 
@@ -469,8 +627,21 @@ package nyl_tb_pkg;
     ExpectAborted,
     ExpectInputError,
     ExpectAnyAbort,
-    ExpectParity
+    ExpectParity,
+    ExpectAbortWindow
   } nyl_expect_e;
+
+  // Job state seen from the ports and the hand-overs, in order
+  typedef enum int {
+    JobQueued,
+    JobLoading,
+    JobReady,
+    JobDecoding,
+    JobOutput,
+    JobShown,
+    JobLast,
+    JobDone
+  } nyl_job_state_e;
 
   // Early-close rule of an aborted job
   localparam int EarlyNone = -2;
@@ -492,6 +663,9 @@ package nyl_tb_pkg;
     int early_slack;
     // Memory code of an expected parity error
     int memory;
+    // States the job may have been in when an abort took effect
+    nyl_job_state_e abort_from;
+    nyl_job_state_e abort_to;
     string label;
     // Observed
     bit completed;
@@ -622,6 +796,7 @@ package nyl_tb_pkg;
       int iterations;
       int unsat;
       bit full;
+      bit required;
       tag        = int'(head0[7:0]);
       status     = int'(head0[10:8]);
       memory     = int'(head0[14:12]);
@@ -674,6 +849,19 @@ package nyl_tb_pkg;
                         job.memory);
           full = 1'b0;
         end
+        ExpectAbortWindow: begin
+          // ABORTED before the TLAST beat is presented, the decode status after it
+          if (job.abort_from < JobLast && (status == int'(DecAborted) || job.abort_to < JobLast))
+          begin
+            expect_fields(job, int'(DecAborted), 0, 0, status, iterations, unsat, memory);
+            full = 1'b0;
+          end else begin
+            expect_fields(job, int'(job.result.status), job.result.iterations, job.result.unsat,
+                          status, iterations, unsat, memory);
+            full = 1'b1;
+            job.late = 1'b1;
+          end
+        end
         default: begin
           // Abort with free timing, either aborted or too late with the decode status
           if (status == int'(DecAborted)) begin
@@ -695,7 +883,9 @@ package nyl_tb_pkg;
         if (frame == null) fail($sformatf("no output frame for %s", job.describe()));
         else check_full_frame(job, frame, status);
       end else begin
-        take_frame(tag, job.expect_kind != ExpectInputError && job.early_beats >= 0, seen, frame);
+        required = job.expect_kind != ExpectInputError && job.early_beats >= 0;
+        if (job.expect_kind == ExpectAbortWindow) required = job.early_beats > 0;
+        take_frame(tag, required, seen, frame);
         if (frame != null) begin
           if (job.expect_kind == ExpectInputError || job.early_beats == EarlyNone)
             fail($sformatf(
@@ -704,7 +894,7 @@ package nyl_tb_pkg;
                  job.describe()
                  ));
           else check_early_frame(job, frame);
-        end else if (job.early_beats >= 0) begin
+        end else if (required) begin
           fail($sformatf("no early-closed frame for %s", job.describe()));
         end
       end
@@ -822,6 +1012,8 @@ package nyl_tb_pkg;
              ));
       if (frame.beats[$] != '0 || frame.pass)
         fail($sformatf("tag %0d: closing beat carries data or the pass flag", job.cfg.tag));
+      if (job.expect_kind == ExpectAbortWindow && real_beats == 0)
+        fail($sformatf("tag %0d: frame closed before any beat was presented", job.cfg.tag));
       for (int column = 0; column < real_beats && column < job.code.info_cols(); column++)
       if (frame.beats[column] != job.result.payload[column]) begin
         fail($sformatf(
@@ -843,6 +1035,7 @@ package nyl_tb_pkg;
     nyl_axis_source source;
     nyl_axis_sink sink;
     nyl_scoreboard board;
+    nyl_probe probe;
 
     // Build
     int lanes;
@@ -873,12 +1066,14 @@ package nyl_tb_pkg;
     bit [31:0] staged[4];
 
     function new(virtual nyl_ctrl_if ctrl_handle, virtual nyl_apb_if apb_handle,
-                 virtual nyl_axis_if in_handle, virtual nyl_axis_if out_handle, int lanes_value,
-                 bit ed_value, bit soft_value);
+                 virtual nyl_axis_if in_handle, virtual nyl_axis_if out_handle,
+                 virtual nyl_probe_if probe_handle, int lanes_value, bit ed_value,
+                 bit soft_value);
       ctrl = ctrl_handle;
       apb = new(apb_handle);
       source = new(in_handle);
       sink = new(out_handle);
+      probe = new(probe_handle, in_handle, apb_handle, ctrl_handle);
       board = new(apb, sink);
       lanes = lanes_value;
       ed_built = ed_value;
@@ -904,6 +1099,7 @@ package nyl_tb_pkg;
         source.run();
         sink.run();
         board.run();
+        probe.run();
       join_none
     endtask
 
@@ -1285,6 +1481,22 @@ package nyl_tb_pkg;
       write(RegAbort, {23'b0, 1'b1, 8'($urandom)});
     endtask
 
+    // State of an outstanding job from what the ports and hand-overs have shown
+    function nyl_job_state_e job_state(nyl_job job);
+      int tag;
+      longint since;
+      tag   = job.cfg.tag;
+      since = longint'(job.submit_cycle);
+      if (probe.pushed[tag] >= since) return JobDone;
+      if (sink.last_shown[tag] >= since) return JobLast;
+      if (sink.first_shown[tag] >= since) return JobShown;
+      if (probe.out_take[tag] >= since) return JobOutput;
+      if (probe.core_take[tag] >= since) return JobDecoding;
+      if (job.in_frame != null && job.in_frame.done) return JobReady;
+      if (job.in_frame != null && job.in_frame.accepted > 0) return JobLoading;
+      return JobQueued;
+    endfunction
+
     task release_tag(int tag);
       write(RegTagRelease, {24'b0, 8'(tag)});
       fenced[tag] = 1'b0;
@@ -1386,6 +1598,10 @@ package nyl_tb_pkg;
       "queues":         test_queues(env);
       "reset":          test_reset(env);
       "parity":         test_parity(env);
+      "abort_traffic":  test_abort_traffic(env);
+      "code_writes":    test_code_writes(env);
+      "queue_traffic":  test_queue_traffic(env);
+      "reset_control":  test_reset_control(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

@@ -749,3 +749,512 @@ task automatic check_access(nyl_env env);
   env.staged_valid  = 1'b0;
   env.board.polling = 1'b1;
 endtask
+
+// =============================================================================
+// abort_traffic
+// =============================================================================
+
+// Abort by tag, or every job, with the state of each job taken before the
+// write and one edge after it, so the outcome of either state is allowed
+task automatic abort_window(nyl_env env, nyl_job target, bit all, ref int hits[8],
+                            ref int aborts);
+  nyl_job_state_e state_before[int];
+  int presented[int];
+  nyl_job jobs[$];
+  longint unsigned done_cycle;
+  bit polling;
+  bit all_done_before;
+  bit all_done_after;
+
+  // Firmware does not poll while it aborts
+  polling = env.board.polling;
+  env.board.stop();
+  foreach (env.board.pending[index]) begin
+    nyl_job job;
+    job = env.board.pending[index];
+    state_before[job.cfg.tag] = env.job_state(job);
+    presented[job.cfg.tag] = env.sink.presented[job.cfg.tag];
+  end
+  if (all) env.abort_all();
+  else env.abort(target.cfg.tag);
+  done_cycle = env.apb.done_cycle;
+  @(posedge env.ctrl.clk);
+
+  // Jobs submitted before the abort took effect
+  if (all) begin
+    foreach (env.board.pending[index])
+    if (env.board.pending[index].submit_cycle <= done_cycle) jobs.push_back(env.board.pending[index]);
+  end else begin
+    jobs.push_back(target);
+  end
+
+  all_done_before = 1'b1;
+  all_done_after = 1'b1;
+  foreach (jobs[index]) begin
+    nyl_job job;
+    nyl_job_state_e from;
+    nyl_job_state_e to;
+    int low;
+    int high;
+    job = jobs[index];
+    from = state_before.exists(job.cfg.tag) ? state_before[job.cfg.tag] : JobQueued;
+    to = env.job_state(job);
+    all_done_before &= from == JobDone;
+    all_done_after &= to == JobDone;
+
+    // A job aborted before keeps its first outcome, and a second abort may find it late
+    if (job.expect_kind == ExpectAbortWindow) begin
+      if (from <= JobLast && to >= JobLast) env.allow_err[ErrLateAbort] = 1'b1;
+      continue;
+    end
+    aborts++;
+    if (from == to) hits[from]++;
+    job.expect_kind = ExpectAbortWindow;
+    job.abort_from = from;
+    job.abort_to = to;
+
+    // Real beats of an early close: those presented before, at most those presented after
+    low = (from == JobShown) ? presented[job.cfg.tag] : 0;
+    high = (to >= JobShown) ? env.sink.presented[job.cfg.tag] : 0;
+    if (high > job.code.info_cols() - 1) high = job.code.info_cols() - 1;
+    if (from >= JobLast || high == 0) begin
+      job.early_beats = EarlyNone;
+    end else begin
+      job.early_beats = low;
+      job.early_slack = high - low;
+    end
+
+    // Sticky bits, due when the state is certain
+    if (from <= JobLast && to >= JobLast) env.allow_err[ErrLateAbort] = 1'b1;
+    if (from == JobLast && to == JobLast) env.expect_err[ErrLateAbort] = 1'b1;
+    if (!all && to == JobDone) env.allow_err[ErrAbortMiss] = 1'b1;
+    if (!all && from == JobDone) env.expect_err[ErrAbortMiss] = 1'b1;
+
+    // Aborted while QUEUED fences the tag until its frame is discarded
+    if (from == JobQueued) begin
+      env.fenced[job.cfg.tag] = 1'b1;
+      env.allow_err[ErrUnknownFrame] = 1'b1;
+    end
+    note($sformatf("abort%s of tag %0d between states %s and %s", all ? " all" : "", job.cfg.tag,
+                   from.name(), to.name()));
+  end
+  if (all && all_done_after) env.allow_err[ErrAbortMiss] = 1'b1;
+  if (all && all_done_before) env.expect_err[ErrAbortMiss] = 1'b1;
+  env.board.polling = polling;
+endtask
+
+// Jobs whose record has not been pushed
+function automatic int outstanding_jobs(nyl_env env);
+  int count;
+  foreach (env.board.pending[index]) count += int'(env.job_state(env.board.pending[index]) != JobDone);
+  return count;
+endfunction
+
+// Outstanding job in a state, not aborted yet, youngest first
+function automatic nyl_job job_in_state(nyl_env env, nyl_job_state_e state);
+  for (int index = env.board.pending.size() - 1; index >= 0; index--) begin
+    nyl_job job;
+    job = env.board.pending[index];
+    if (job.expect_kind == ExpectModel && env.job_state(job) == state) return job;
+  end
+  return null;
+endfunction
+
+// Waits for a job in the state and aborts it; the output states are made by
+// holding the sink at a chosen beat
+task automatic abort_in_state(nyl_env env, nyl_job_state_e state, ref int hits[8],
+                              ref int aborts);
+  nyl_job job;
+  longint unsigned deadline;
+  int info_cols;
+  info_cols = env.slot_code[0].info_cols();
+  deadline = cycle + 40 * env.slot_code[0].iteration_length;
+  case (state)
+    JobShown: env.sink.stop_at_beat = 1 + int'(env.random.next() % (info_cols - 2));
+    JobLast: env.sink.stop_at_beat = info_cols - 1;
+    default: ;
+  endcase
+  job = null;
+  while (job == null && cycle < deadline) begin
+    @(posedge env.ctrl.clk);
+    if (state == JobShown || state == JobLast) begin
+      if (env.sink.held && env.sink.taken_in_frame() >= env.sink.stop_at_beat) begin
+        job = env.board.find(env.sink.shown_tid);
+        if (job != null && job.expect_kind != ExpectModel) begin
+          // Frame of a job aborted before, let it pass and stop the next
+          int stop;
+          job  = null;
+          stop = env.sink.stop_at_beat;
+          env.sink.stop_at_beat = -1;
+          while (env.sink.mid_frame() || env.sink.held) @(posedge env.ctrl.clk);
+          env.sink.stop_at_beat = stop;
+        end
+      end
+    end else begin
+      job = job_in_state(env, state);
+    end
+  end
+  if (job != null) abort_window(env, job, 1'b0, hits, aborts);
+  else note($sformatf("no job reached %s in time", state.name()));
+  env.wait_cycles(int'(env.random.next() % 20));
+  env.sink.stop_at_beat = -1;
+endtask
+
+// Holds the poller until the completion queue is full, then aborts a job
+// whose TLAST beat was taken while its record waits
+task automatic abort_with_record_held(nyl_env env, ref int hits[8], ref int aborts);
+  nyl_job job;
+  bit [31:0] data;
+  longint unsigned deadline;
+  env.board.stop();
+  deadline = cycle + 200 * env.slot_code[0].iteration_length;
+  job = null;
+  while (job == null && cycle < deadline) begin
+    env.wait_cycles(20);
+    env.read(RegQueueStatus, data);
+    if (int'(data[12:8]) == CplDepth) job = job_in_state(env, JobLast);
+  end
+  if (job != null) begin
+    env.wait_cycles(50);
+    note($sformatf("completion queue full, tag %0d waits after its TLAST beat", job.cfg.tag));
+    abort_window(env, job, 1'b0, hits, aborts);
+  end else begin
+    note("no record held behind a full completion queue in time");
+  end
+  env.board.polling = 1'b1;
+endtask
+
+task automatic test_abort_traffic(nyl_env env);
+  nyl_job jobs[$];
+  nyl_job_state_e targets[$];
+  string name;
+  int total;
+  int hits[8];
+  int aborts;
+  bit feeding;
+  int fenced_tags[$];
+  name = env.main_code_name();
+  env.load_code(0, env.code(name));
+  total = env.count((env.lanes == 256) ? 56 : 96);
+
+  // Every fourth job runs to a short limit, so READY and DECODING last
+  for (int index = 0; index < total; index++)
+    if (index % 4 == 1) jobs.push_back(env.make_job(0, 3.0 * error_rate(name, RateHigh), 8, "slow"));
+    else jobs.push_back(env.make_job(0, error_rate(name, nyl_rate_e'(index % 3)), 20, "traffic"));
+
+  targets = '{JobLast, JobQueued, JobLoading, JobReady, JobDecoding, JobShown, JobQueued,
+              JobDecoding, JobShown, JobLast, JobReady, JobLoading};
+  feeding = 1'b1;
+  fork
+    begin
+      // A full stream of jobs, sixteen outstanding where the pipeline allows
+      foreach (jobs[index]) begin
+        if (index % 12 == 0) random_pacing(env);
+        while (outstanding_jobs(env) >= JobDepth) @(posedge env.ctrl.clk);
+        env.submit(jobs[index]);
+        env.send(jobs[index]);
+      end
+      feeding = 1'b0;
+    end
+    begin
+      abort_with_record_held(env, hits, aborts);
+      foreach (targets[index]) begin
+        if (!feeding) break;
+        abort_in_state(env, targets[index], hits, aborts);
+        // A random abort by tag, and twice an abort of every job
+        if (index % 3 == 2 && env.board.pending.size() != 0) begin
+          nyl_job job;
+          int pick;
+          pick = int'(env.random.next() % env.board.pending.size());
+          job  = env.board.pending[pick];
+          if (job.expect_kind == ExpectModel) abort_window(env, job, 1'b0, hits, aborts);
+        end
+        if (index == 5 || index == 10) abort_window(env, null, 1'b1, hits, aborts);
+        env.wait_cycles(int'(env.random.next() % (2 * env.slot_code[0].iteration_length)));
+      end
+    end
+  join
+  env.wait_idle("abort traffic");
+  env.allow_err[ErrUnknownFrame] = 1'b1;
+  env.check_errors("abort traffic");
+
+  // Every state was hit with the state certain on both sides of the abort
+  for (nyl_job_state_e state = JobQueued; state <= JobDone; state = state.next()) begin
+    $display("COVER abort_in_%s %0d", state.name(), hits[state]);
+    if (hits[state] == 0 && state != JobOutput && state != JobDone)
+      fail($sformatf("no abort landed with the job certainly in %s", state.name()));
+    if (state == JobDone) break;
+  end
+  note($sformatf("%0d jobs aborted of %0d", aborts, total));
+
+  // Stale frames were sent for every job, so no tag stays fenced
+  foreach (env.fenced[tag])
+  if (env.fenced[tag]) begin
+    fenced_tags.push_back(tag);
+    env.fenced[tag] = 1'b0;
+  end
+  full_rate(env);
+  jobs.delete();
+  for (int index = 0; index < 4; index++)
+    jobs.push_back(env.make_job(0, error_rate(name, RateLow), 20, "after abort traffic"));
+  foreach (jobs[index]) begin
+    env.submit(jobs[index], (index < fenced_tags.size()) ? fenced_tags[index] : -1);
+    env.send(jobs[index]);
+  end
+  env.wait_idle("after abort traffic");
+endtask
+
+// =============================================================================
+// code_writes
+// =============================================================================
+
+// Some job on the slot is in DECODING
+function automatic bit slot_decoding(nyl_env env, int slot);
+  foreach (env.board.pending[index])
+  if (env.board.pending[index].cfg.code_slot == slot &&
+      env.job_state(env.board.pending[index]) == JobDecoding)
+    return 1'b1;
+  return 1'b0;
+endfunction
+
+// Writes to a slot that outstanding jobs use, all refused and changing nothing
+task automatic locked_slot_writes(nyl_env env, int slot, nyl_code code);
+  bit [31:0] header;
+  bit [31:0] ct_addr;
+  header = env.header_word(code, 1'b1);
+  env.write_refused(reg_code_cfg(slot), '0, ErrCodeLocked);
+  env.write_refused(reg_code_cfg(slot), header ^ 32'h0000_0101, ErrCodeLocked);
+  for (int word = 0; word < 4; word++)
+    env.write_refused(reg_code_deg(slot, word), ~env.degree_word(code, word), ErrCodeLocked);
+  ct_addr = {14'b0, 2'(slot), 6'b0, 10'(env.random.next() % code.num_edges())};
+  env.write(RegCtAddr, ct_addr);
+  repeat (6) env.write_refused(RegCtData, {16'b0, 16'(env.random.next())}, ErrCodeLocked);
+  env.expect_read(RegCtAddr, 32'h0003_03FF, ct_addr, "CT_ADDR after refused table writes");
+  env.expect_read(reg_code_cfg(slot), 32'h8000_FF1F, header, "locked slot header");
+  for (int word = 0; word < 4; word++)
+    env.expect_read(reg_code_deg(slot, word), 32'h3FFF_FFFF, env.degree_word(code, word),
+                    "locked slot degrees");
+endtask
+
+task automatic test_code_writes(nyl_env env);
+  nyl_job jobs[$];
+  nyl_job held;
+  nyl_job last;
+  nyl_code main_code;
+  nyl_code hazard_code;
+  string main_name;
+  string hazard_name;
+  bit decoding_seen;
+  int refused;
+  int accepted;
+  main_name   = env.main_code_name();
+  hazard_name = env.hazard_code_name();
+  main_code   = env.code(main_name);
+  hazard_code = env.code(hazard_name);
+  env.load_code(0, main_code);
+  env.load_code(1, hazard_code);
+  random_pacing(env);
+
+  // Slot 0 decodes, and its last job waits for its frame to hold the slot
+  for (int index = 0; index < 8; index++)
+    jobs.push_back(env.make_job(0, error_rate(main_name, (index % 2 == 0) ? RateMid : RateHigh),
+                                20, "decoding during code writes"));
+  held = env.make_job(0, error_rate(main_name, RateMid), 20, "holding slot 0");
+  env.run_jobs(jobs);
+  env.submit(held);
+  while (!slot_decoding(env, 0)) @(posedge env.ctrl.clk);
+
+  // Free slots rewritten while slot 0 decodes: slot 1 with the other code, slots 2 and 3
+  env.load_code(1, main_code);
+  decoding_seen = slot_decoding(env, 0);
+  env.load_code(2, hazard_code);
+  env.load_code(3, main_code);
+  if (!decoding_seen) fail("slot 0 was not decoding through the first slot rewrite");
+
+  // The slot in use refuses every write, as does a valid slot without jobs
+  locked_slot_writes(env, 0, main_code);
+  env.check_errors("writes to a slot in use");
+  env.send(held);
+  env.wait_idle("code writes during decode");
+
+  // Every slot decodes as its code says
+  jobs.delete();
+  for (int index = 0; index < 8; index++) begin
+    int slot;
+    slot = index % NumSlots;
+    jobs.push_back(env.make_job(slot, error_rate(env.slot_code[slot] == hazard_code ?
+                                                 hazard_name : main_name, RateMid), 20,
+                                $sformatf("slot %0d after rewrites", slot)));
+  end
+  env.run_jobs(jobs);
+  env.wait_idle("decode after rewrites");
+
+  // A header write races the completion of the slot's only job: refused while
+  // the job is outstanding, accepted once its record is pushed
+  last = env.make_job(1, error_rate(main_name, RateLow), 20, "last job on slot 1");
+  env.board.stop();
+  env.submit(last);
+  env.send(last);
+  refused = 0;
+  accepted = 0;
+  while (accepted < 3 && cycle < last.submit_cycle + 200_000) begin
+    bit slverr;
+    longint unsigned start;
+    longint push;
+    start = cycle;
+    env.apb.write(reg_code_cfg(1), env.header_word(main_code, 1'b1), slverr);
+    push = env.probe.pushed[last.cfg.tag];
+    if (slverr) refused++;
+    else accepted++;
+    if (push < longint'(last.submit_cycle) && !slverr)
+      fail("header write accepted while the slot's job was outstanding");
+    if (push >= longint'(last.submit_cycle) && push + 2 < longint'(start) && slverr)
+      fail("header write refused after the slot's last job completed");
+  end
+  $display("COVER header_write_refused %0d accepted %0d", refused, accepted);
+  if (refused == 0) fail("no header write found the slot's job outstanding");
+  env.expect_err[ErrCodeLocked] = 1'b1;
+  env.board.polling = 1'b1;
+  env.wait_idle("header write racing a completion");
+  env.check_errors("header write racing a completion");
+  good_jobs(env, 2, "after code writes");
+endtask
+
+// =============================================================================
+// queue_traffic
+// =============================================================================
+
+// The probe samples the access edge of a transfer by the next edge
+task automatic probe_settle(nyl_env env);
+  @(posedge env.ctrl.clk);
+endtask
+
+task automatic test_queue_traffic(nyl_env env);
+  nyl_job jobs[$];
+  nyl_job job;
+  string name;
+  real rate;
+  int refused_full;
+  int tries;
+  int records;
+  int pops;
+  int pops_refused;
+  longint unsigned pushes;
+  longint unsigned deadline;
+  bit [31:0] data;
+  name = env.main_code_name();
+  rate = error_rate(name, RateLow);
+  env.load_code(0, env.code(name));
+
+  // Job queue full: submits back to back against a stream, each refused
+  // exactly when sixteen jobs are outstanding
+  random_pacing(env);
+  refused_full = 0;
+  tries = 0;
+  for (int index = 0; index < env.count((env.lanes == 256) ? 40 : 80); index++)
+    jobs.push_back(env.make_job(0, (index % 5 == 0) ? error_rate(name, RateHigh) : rate, 20,
+                                "job queue pressure"));
+  while (jobs.size() != 0) begin
+    bit slverr;
+    job = jobs[0];
+    job.cfg.tag = env.alloc_tag();
+    env.stage(job);
+    env.apb.write(RegSubmit, {24'($urandom), 8'(job.cfg.tag)}, slverr);
+    probe_settle(env);
+    tries++;
+    if (env.probe.submit_refused != slverr) fail("probe and APB master disagree on a submit");
+    if (slverr) begin
+      if (env.probe.submit_outstanding != JobDepth)
+        fail($sformatf(
+             "submit refused with %0d jobs outstanding and a free tag and valid slot",
+             env.probe.submit_outstanding
+             ));
+      refused_full++;
+      env.expect_err[ErrSubmitFull] = 1'b1;
+    end else begin
+      job.submit_cycle = cycle;
+      env.board.expect_job(job);
+      env.send(job);
+      void'(jobs.pop_front());
+    end
+    // The queue stays full for long stretches, so back off now and then
+    if (slverr && tries % 8 == 0) env.wait_cycles(int'(env.random.next() % 200));
+    else env.wait_cycles(int'(env.random.next() % 3));
+  end
+  env.check_queue_status(env.probe.outstanding, env.probe.records, "job queue pressure");
+  env.wait_idle("job queue pressure");
+  env.check_errors("job queue pressure");
+  $display("COVER submit_refused_full %0d", refused_full);
+  $display("COVER submit_with_push_when_full %0d", env.probe.submits_met_push);
+  if (refused_full == 0) fail("no submit found the job queue full");
+
+  // Completion queue full under traffic: the pipeline holds, at most one
+  // frame runs ahead of the records, and nothing is lost
+  env.board.stop();
+  for (int index = 0; index < CplDepth + 6; index++)
+    jobs.push_back(env.make_job(0, rate, 20, "completion queue pressure"));
+  random_pacing(env);
+  fork
+    begin
+      foreach (jobs[index]) begin
+        while (env.probe.outstanding >= JobDepth) @(posedge env.ctrl.clk);
+        env.submit(jobs[index]);
+        env.send(jobs[index]);
+      end
+    end
+  join_none
+  deadline = cycle + 400 * env.slot_code[0].iteration_length;
+  while (env.probe.records < CplDepth && cycle < deadline) @(posedge env.ctrl.clk);
+  if (env.probe.records < CplDepth) fail("completion queue never filled");
+  pushes = env.probe.pushes;
+  env.wait_cycles(8 * env.slot_code[0].iteration_length);
+  env.read(RegQueueStatus, data);
+  if (int'(data[12:8]) != CplDepth || env.probe.pushes != pushes)
+    fail($sformatf("completion queue full: QUEUE_STATUS 0x%08h, %0d records pushed while full",
+                   data, env.probe.pushes - pushes));
+  if (env.sink.frames.size() > CplDepth + 1 || (env.sink.frames.size() == CplDepth + 1 &&
+      env.sink.mid_frame()))
+    fail($sformatf("%0d output frames streamed with %0d records queued", env.sink.frames.size(),
+                   CplDepth));
+  env.check_irq("completion queue full");
+  env.board.polling = 1'b1;
+  while (jobs.size() != 0 && !jobs[$].completed) @(posedge env.ctrl.clk);
+  env.wait_idle("completion queue pressure");
+  jobs.delete();
+
+  // Pops of an empty queue while completions arrive: refused exactly when
+  // the queue is empty at the start of the cycle
+  env.board.stop();
+  pops = 0;
+  pops_refused = 0;
+  for (int index = 0; index < 8; index++)
+    jobs.push_back(env.make_job(0, rate, 20, "pop against pushes"));
+  full_rate(env);
+  env.run_jobs(jobs);
+  while (env.board.pending.size() != 0) begin
+    bit slverr;
+    env.apb.write(RegCplPop, $urandom, slverr);
+    pops++;
+    if (slverr) begin
+      pops_refused++;
+      env.expect_err[ErrPopEmpty] = 1'b1;
+    end else begin
+      // The head was removed unread, so its frame is checked alone
+      nyl_out_frame frame;
+      job = env.board.pending.pop_front();
+      job.completed = 1'b1;
+      env.board.done.push_back(job);
+      env.board.take_frame(job.cfg.tag, 1'b1, cycle, frame);
+      if (frame == null) fail($sformatf("no output frame for %s", job.describe()));
+      else env.board.check_full_frame(job, frame, int'(job.result.status));
+    end
+  end
+  env.wait_idle("pops against pushes");
+  env.check_errors("pops against pushes");
+  $display("COVER pop_refused %0d of %0d", pops_refused, pops);
+  $display("COVER pop_with_push_when_empty %0d", env.probe.pops_met_push);
+  $display("COVER push_at_access %0d", env.probe.pushes_at_access);
+  if (pops_refused == 0) fail("no pop found the completion queue empty");
+  env.board.polling = 1'b1;
+  good_jobs(env, 2, "after queue pressure");
+endtask

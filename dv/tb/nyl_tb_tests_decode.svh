@@ -418,8 +418,13 @@ task automatic test_throughput(nyl_env env);
   full_rate(env);
   env.board.eager = 1'b1;
   env.write(RegPerfCtrl, 32'h1);
+  env.probe.back_to_back_checked = 0;
+  env.probe.back_to_back_lost = 0;
+  env.probe.back_to_back_cycles = 0;
+  env.probe.watch_input = 1'b1;
   env.run_jobs(jobs);
   env.wait_idle("throughput");
+  env.probe.watch_input = 1'b0;
   for (int index = 0; index < 7; index++) env.read(RegPerfBusy + 12'(4 * index), perf[index]);
 
   // Figures
@@ -436,9 +441,22 @@ task automatic test_throughput(nyl_env env);
   $display("METRIC steady_interval %.1f", steady);
   $display("METRIC slot_use %.4f", slot_use);
   $display("METRIC stall_cycles_per_codeword %.1f", real'(perf[2]) / real'(total));
+  $display("METRIC input_frames_back_to_back %0d", env.probe.back_to_back_checked);
+  $display("METRIC input_frames_held %0d", env.probe.back_to_back_lost);
+  $display("METRIC input_cycles_lost %0d", env.probe.back_to_back_cycles);
   if (cycles_per_codeword > 2300.0)
-    note($sformatf("MISS cycles per codeword %.1f above the 2300 target", cycles_per_codeword));
-  if (slot_use < 0.85) note($sformatf("MISS slot use %.4f below the 0.85 target", slot_use));
+    fail($sformatf("cycles per codeword %.1f above the 2300 target", cycles_per_codeword));
+  if (slot_use < 0.85) fail($sformatf("slot use %.4f below the 0.85 target", slot_use));
+
+  // A frame that follows a TLAST beat, with a job waiting and a bank free, starts at once
+  if (env.probe.back_to_back_checked == 0)
+    fail("no input frame followed a TLAST beat with a bank free, so back-to-back input was not checked");
+  if (env.probe.back_to_back_lost != 0)
+    fail($sformatf(
+         "%0d of %0d input frames waited after a TLAST beat with a job waiting and a bank free",
+         env.probe.back_to_back_lost,
+         env.probe.back_to_back_checked
+         ));
 
   // Counters against the model
   if (perf[1] != 32'(useful)) fail($sformatf("PERF_USEFUL %0d, model %0d", perf[1], useful));
@@ -603,56 +621,135 @@ endtask
 // fail_fast
 // =============================================================================
 
-task automatic test_fail_fast(nyl_env env);
+// Codes of dv/tests/cases, each run where the build has its circulant size
+function automatic void case_code_names(output string names[$]);
+  names = '{"default", "hazard", "small", "small_hazard"};
+endfunction
+
+// Steady-state iteration length from the code's report, -1 when missing
+function automatic int reported_iteration_length(string path);
+  int file;
+  int length;
+  string line;
+  string words[$];
+  length = -1;
+  file = $fopen(path, "r");
+  if (file == 0) return -1;
+  while ($fgets(line, file) > 0) begin
+    nyl_split_words(line, words);
+    if (words.size() >= 4 && words[0] == "steady-state" && words[1] == "iteration" &&
+        nyl_is_number(words[2]) && words[3] == "cycles")
+      length = words[2].atoi();
+  end
+  $fclose(file);
+  return length;
+endfunction
+
+// A job the model stops with the given status
+function automatic nyl_job fail_fast_job(nyl_env env, int slot, string name, int limit,
+                                         int window, nyl_decode_status_e status);
   nyl_job job;
-  nyl_code code;
-  string name;
-  longint unsigned elapsed;
-  longint unsigned bound;
+  for (int tries = 0; tries < 40; tries++) begin
+    job = env.new_job(slot);
+    job.cfg.limit = limit;
+    job.cfg.stall_window = window;
+    job.label = (status == DecLimit) ? $sformatf("%s limit %0d", name, limit) :
+        $sformatf("%s stall window %0d", name, window);
+    env.add_noise(job, ((tries % 2 == 0) ? 3.0 : 1.5) * error_rate(name, RateHigh));
+    env.predict(job);
+    if (job.result.status == status) return job;
+  end
+  fail($sformatf("%s: no codeword found that the model stops with %s", job.label, status.name()));
+  return null;
+endfunction
+
+task automatic test_fail_fast(nyl_env env);
+  string names[$];
+  int limits[$];
+  int windows[$];
+  int slot;
   real worst;
-  name = env.main_code_name();
-  code = env.code(name);
-  env.load_code(0, code);
+  int measured;
+  limits  = '{1, 2, 3, 5, 20};
+  windows = '{1, 2, 3, 4};
+  case_code_names(names);
   full_rate(env);
   env.board.eager = 1'b1;
+  slot = 0;
 
-  // One job at a time, LIMIT at several limits, then STALL at several windows
-  for (int index = 0; index < 8; index++) begin
-    job = env.new_job(0);
-    if (index < 4) begin
-      job.cfg.limit = (index == 0) ? 1 : 3 * index;
-      job.label = $sformatf("limit %0d", job.cfg.limit);
-    end else begin
-      job.cfg.limit = 60;
-      job.cfg.stall_window = index - 3;
-      job.label = $sformatf("stall window %0d", job.cfg.stall_window);
+  foreach (names[index]) begin
+    nyl_code code;
+    int length;
+    nyl_job jobs[$];
+    string name;
+    name = names[index];
+    code = new();
+    if (!code.load({env.case_dir, "/", name, ".code"}, {env.case_dir, "/", name, ".ainv"})) begin
+      fail($sformatf("cannot load code %s: %s", name, code.error));
+      continue;
     end
-    env.add_noise(job, 0.03);
-    env.predict(job);
-    if (job.result.status != ((index < 4) ? DecLimit : DecStall))
-      note($sformatf("%s: model gives %s", job.label, job.result.describe()));
-    env.submit(job);
-    env.send(job);
-    env.wait_idle("fail fast");
-
-    // The core takes the codeword after the initial syndrome walk, one iteration at most
-    elapsed = job.complete_cycle - job.in_frame.last_cycle;
-    bound   = (longint'(job.result.iterations) + 1) * longint'(code.iteration_length) + 300;
-    note($sformatf(
-         "%s: %0d iterations, %0d cycles from the last input beat, bound %0d",
-         job.label,
-         job.result.iterations,
-         elapsed,
-         bound
-         ));
-    if (elapsed > bound)
+    if (code.z != env.lanes) begin
+      note($sformatf("code %s has Z %0d, not run on a build of %0d lanes", name, code.z, env.lanes));
+      continue;
+    end
+    length = reported_iteration_length({env.case_dir, "/", name, ".txt"});
+    if (length <= 0) begin
+      fail($sformatf("no steady-state iteration length in the report of code %s", name));
+      continue;
+    end
+    if (length != code.iteration_length)
       fail($sformatf(
-           "%s: completion %0d cycles after the last input beat, bound %0d",
+           "code %s: report gives an iteration length of %0d, the code file %0d",
+           name,
+           length,
+           code.iteration_length
+           ));
+    env.codes[name] = code;
+    env.load_code(slot, code);
+
+    // One job at a time, LIMIT at each limit, then STALL at each window
+    foreach (limits[step]) jobs.push_back(fail_fast_job(env, slot, name, limits[step], 0, DecLimit));
+    foreach (windows[step])
+      jobs.push_back(fail_fast_job(env, slot, name, 60, windows[step], DecStall));
+    foreach (jobs[step]) begin
+      nyl_job job;
+      longint start;
+      longint elapsed;
+      longint bound;
+      job = jobs[step];
+      if (job == null) continue;
+      env.submit(job);
+      env.send(job);
+      env.wait_idle("fail fast");
+
+      // From the cycle the core takes the codeword to the record seen at CPL_HEAD0
+      start = env.probe.core_take[job.cfg.tag];
+      if (start < longint'(job.submit_cycle)) begin
+        fail($sformatf("%s: the core was never seen taking the codeword", job.label));
+        continue;
+      end
+      elapsed = longint'(job.complete_cycle) - start;
+      bound = longint'((job.result.status == DecLimit) ? job.cfg.limit : job.result.iterations) *
+          longint'(length) + 300;
+      note($sformatf(
+           "%s: %0d iterations, %0d cycles from the core taking the codeword, bound %0d",
            job.label,
+           job.result.iterations,
            elapsed,
            bound
            ));
-    if (real'(elapsed) / real'(bound) > worst) worst = real'(elapsed) / real'(bound);
+      if (elapsed > bound)
+        fail($sformatf(
+             "%s: completion visible %0d cycles after the core took the codeword, bound %0d",
+             job.label,
+             elapsed,
+             bound
+             ));
+      if (real'(elapsed) / real'(bound) > worst) worst = real'(elapsed) / real'(bound);
+      measured++;
+    end
+    slot = (slot + 1) % NumSlots;
   end
+  if (measured == 0) fail("no code of this build was measured");
   $display("METRIC fail_fast_worst_fraction %.3f", worst);
 endtask

@@ -6,8 +6,32 @@
 typedef enum int {
   ResetInLoad,
   ResetInDecode,
-  ResetInOutput
+  ResetInOutput,
+  ResetInAbort,
+  ResetInJobQueueFull,
+  ResetInCplQueueFull,
+  ResetInCodeWrite
 } nyl_reset_point_e;
+
+class nyl_load_progress;
+  bit stop;
+  int written;
+endclass
+
+// Loads a code entry by entry until told to stop
+task automatic load_until_stopped(nyl_env env, int slot, nyl_code code,
+                                  nyl_load_progress progress);
+  env.write(reg_code_cfg(slot), env.header_word(code, 1'b0));
+  for (int word = 0; word < 4; word++)
+    env.write(reg_code_deg(slot, word), env.degree_word(code, word));
+  env.write(RegCtAddr, {14'b0, 2'(slot), 16'b0});
+  for (int index = 0; index < code.num_edges() && !progress.stop; index++) begin
+    bit slverr;
+    env.apb.write(RegCtData, {16'b0, 8'(code.edge_shift[index]), 8'(code.edge_column[index])},
+                  slverr);
+    progress.written++;
+  end
+endtask
 
 // Every reset value a firmware can read
 task automatic check_reset_state(nyl_env env, string where);
@@ -39,6 +63,8 @@ task automatic reset_in_traffic(nyl_env env, nyl_reset_point_e point);
   bit [31:0] data;
   bit slverr;
   int half;
+  int hold;
+  int lead;
   name  = env.main_code_name();
   rate  = error_rate(name, RateLow);
   where = point.name();
@@ -65,12 +91,63 @@ task automatic reset_in_traffic(nyl_env env, nyl_reset_point_e point);
       env.wait_cycles(2 * jobs[0].code.iteration_length);
       expect_no_output(env, jobs[0], where);
     end
-    default: begin
+    ResetInOutput: begin
       for (int index = 0; index < 3; index++) jobs.push_back(env.make_job(0, rate, 20, where));
       env.sink.ready_percent = 30;
       env.run_jobs(jobs);
       while (!(env.sink.current != null && env.sink.current.beats.size() >= 3))
       @(posedge env.ctrl.clk);
+    end
+    ResetInAbort: begin
+      // Aborts of a decoding job and of everything, the last still settling
+      jobs.push_back(slow_job(env, 30));
+      for (int index = 0; index < 5; index++) jobs.push_back(env.make_job(0, rate, 20, where));
+      env.run_jobs(jobs);
+      wait_frame_done(env, jobs[1].in_frame);
+      env.wait_cycles(int'(env.random.next() % (2 * jobs[0].code.iteration_length)));
+      env.board.stop();
+      env.abort(jobs[0].cfg.tag);
+      env.wait_cycles(int'(env.random.next() % 40));
+      env.abort_all();
+      env.wait_cycles(int'(env.random.next() % 6));
+    end
+    ResetInJobQueueFull: begin
+      // Sixteen jobs waiting for frames and a seventeenth refused
+      for (int index = 0; index < JobDepth; index++) begin
+        jobs.push_back(env.make_job(0, rate, 20, where));
+        env.submit(jobs[index]);
+      end
+      job = env.make_job(0, rate, 20, "refused when full");
+      env.submit_refused(job, env.alloc_tag(), ErrSubmitFull);
+      env.send(jobs[0]);
+      wait_accepted(env, jobs[0].in_frame, int'(env.random.next() % jobs[0].beats.size()));
+    end
+    ResetInCplQueueFull: begin
+      // Sixteen records waiting, more jobs held behind them
+      env.board.stop();
+      for (int index = 0; index < CplDepth + 3; index++) begin
+        jobs.push_back(env.make_job(0, rate, 20, where));
+        while (env.probe.outstanding >= JobDepth) @(posedge env.ctrl.clk);
+        env.submit(jobs[index]);
+        env.send(jobs[index]);
+      end
+      while (env.probe.records < CplDepth) @(posedge env.ctrl.clk);
+      env.wait_cycles(2 * jobs[0].code.iteration_length);
+    end
+    default: begin
+      // A code entering a free slot while slot 0 decodes
+      nyl_load_progress progress;
+      int entries;
+      progress = new();
+      jobs.push_back(slow_job(env, 30));
+      jobs.push_back(env.make_job(0, rate, 20, where));
+      env.run_jobs(jobs);
+      entries = 20 + int'(env.random.next() % 200);
+      fork
+        load_until_stopped(env, 1, env.code(env.hazard_code_name()), progress);
+      join_none
+      while (progress.written < entries) @(posedge env.ctrl.clk);
+      progress.stop = 1'b1;
     end
   endcase
   note($sformatf("reset asserted during %s", where));
@@ -84,16 +161,26 @@ task automatic reset_in_traffic(nyl_env env, nyl_reset_point_e point);
   #0.1;
   env.forget_state();
   env.source.gap_percent = 0;
-  repeat (3 + int'(env.random.next() % 8)) @(posedge env.ctrl.clk);
-  #0.9;
-  env.ctrl.rst_n <= 1'b1;
-
-  // An APB access and an input beat in the first cycle after the release
   held.cfg.tag = (point == ResetInLoad) ? fenced_job.cfg.tag : env.alloc_tag();
   frame = env.frame_of(held);
   held.in_frame = frame;
-  env.source.push(frame);
-  env.apb.read(RegId, data, slverr);
+  hold = 3 + int'(env.random.next() % 8);
+  lead = int'(env.random.next() % 6) - 2;
+
+  // An APB read and an input frame started from two cycles before rst_n
+  // rises to three after it, so both wait out the reset window
+  fork
+    begin
+      repeat (hold + lead) @(posedge env.ctrl.clk);
+      env.source.push(frame);
+      env.apb.read(RegId, data, slverr);
+    end
+    begin
+      repeat (hold) @(posedge env.ctrl.clk);
+      #0.9;
+      env.ctrl.rst_n <= 1'b1;
+    end
+  join
   if (slverr || data != IdValue)
     fail($sformatf("%s: first access after reset read 0x%08h with error %0d", where, data, slverr));
   env.wait_cycles(100);
@@ -118,4 +205,12 @@ task automatic test_reset(nyl_env env);
   reset_in_traffic(env, ResetInDecode);
   reset_in_traffic(env, ResetInOutput);
   reset_in_traffic(env, nyl_reset_point_e'(env.random.next() % 3));
+endtask
+
+// Reset during aborts, full queues and code writes
+task automatic test_reset_control(nyl_env env);
+  reset_in_traffic(env, ResetInAbort);
+  reset_in_traffic(env, ResetInJobQueueFull);
+  reset_in_traffic(env, ResetInCplQueueFull);
+  reset_in_traffic(env, ResetInCodeWrite);
 endtask
