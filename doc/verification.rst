@@ -103,7 +103,25 @@ The testbench is built in the three configurations of the table below. The
 codes are chosen by the circulant size, so every test runs in every
 configuration.
 
-=========  =====  ==============  ==========  ====================================  =====
+=========  =====  ==============  ==========  =====================================  ============
+Config     Lanes  Early decision  Soft input  Codes                                  Memories
+=========  =====  ==============  ==========  =====================================  ============
+default    256    built           built       ``default``, ``hazard``, ``low_rate``  macro models
+minimal    256    removed         removed     ``default``, ``hazard``                flop arrays
+reduced    32     built           built       ``small``, ``small_hazard``            macro models
+=========  =====  ==============  ==========  =====================================  ============
+
+The default and reduced builds define ``NYL_ASAP7_MACROS``, so their large
+arrays are the macro tiles that synthesis uses, simulated with the models in
+``dv/macros``. The models were written from the pin lists and timing arcs of
+the platform's Liberty and LEF views. They start with random contents, make
+the read data random on the first clock edge without a read, and return random
+data for a read of the word written in the same cycle, so a design that reads
+an unwritten word, relies on held read data or reads during a write fails.
+The minimal build keeps the flop arrays, so both wrapper variants run in
+``make test``. The unit test of ``nyl_cnu`` uses the macro models and the core
+test of the ``nyl_sched`` unit test uses the flop arrays.
+
 2. Checks on every run
 ======================
 
