@@ -324,6 +324,130 @@ module nyl_jobq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    irq == |({|err_q, cpl_count_q != '0} & irq_enable_q));
 
+  // ===========================================================================
+  // Tracked job life cycle
+  // ===========================================================================
+
+  // One job at a time is followed from its submit to the pop of its record,
+  // with counts kept from the unit ports only. The proof in dv/formal tracks
+  // any fixed tag instead of the next one accepted. The head record and the
+  // unit's pop are read by upward names, so this section needs no new ports.
+  logic [TagW-1:0] track_tag_q;
+  logic [TagW-1:0] track_tag;
+  logic [SlotW:0] track_outstanding_q;
+  logic [SlotW:0] track_untaken_q;
+  logic [CplPtrW:0] track_records_q;
+  logic track_active;
+  logic track_job_take;
+  logic track_accept;
+  logic track_handed;
+  logic track_complete;
+  logic track_job_live_q;
+  logic track_job_taken_q;
+  logic [SlotW:0] track_job_ahead_q;
+  logic [SlotW:0] track_take_ahead_q;
+  logic track_record_live_q;
+  logic [CplPtrW:0] track_record_ahead_q;
+  logic [TagW-1:0] track_head_tag;
+
+  assign track_job_take = jobq_ingest_job_valid & ingest_jobq_job_ready;
+  assign track_active = track_job_live_q || track_record_live_q;
+  assign track_tag = track_active ? track_tag_q : pwdata[TagW-1:0];
+  assign track_accept = submit_ok && pwdata[TagW-1:0] == track_tag;
+  assign track_handed = track_active && track_job_take && jobq_ingest_job.desc.tag == track_tag_q;
+  assign track_complete = track_active && cpl_push && out_jobq_cpl.tag == track_tag_q;
+  assign track_head_tag = nyl_jobq.cpl_head.tag;
+
+  // Interface counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_tag_q         <= '0;
+      track_outstanding_q <= '0;
+      track_untaken_q     <= '0;
+      track_records_q     <= '0;
+    end else begin
+      track_tag_q         <= track_tag;
+      track_outstanding_q <= track_outstanding_q + (SlotW + 1)'(submit_ok) -
+          (SlotW + 1)'(cpl_push);
+      track_untaken_q     <= track_untaken_q + (SlotW + 1)'(submit_ok) -
+          (SlotW + 1)'(track_job_take);
+      track_records_q     <= track_records_q + (CplPtrW + 1)'(cpl_push) -
+          (CplPtrW + 1)'(pop_ok);
+    end
+  end
+
+  // Job in the slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_job_live_q   <= 1'b0;
+      track_job_taken_q  <= 1'b0;
+      track_job_ahead_q  <= '0;
+      track_take_ahead_q <= '0;
+    end else if (track_accept) begin
+      track_job_live_q   <= 1'b1;
+      track_job_taken_q  <= 1'b0;
+      track_job_ahead_q  <= track_outstanding_q - (SlotW + 1)'(cpl_push);
+      track_take_ahead_q <= track_untaken_q - (SlotW + 1)'(track_job_take);
+    end else begin
+      if (track_complete) begin
+        track_job_live_q <= 1'b0;
+      end else if (cpl_push && track_job_ahead_q != '0) begin
+        track_job_ahead_q <= track_job_ahead_q - 1'b1;
+      end
+      if (track_complete) begin
+        track_job_taken_q <= 1'b0;
+      end else if (track_handed) begin
+        track_job_taken_q <= 1'b1;
+      end else if (track_job_take && track_take_ahead_q != '0) begin
+        track_take_ahead_q <= track_take_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  // Record in the completion FIFO
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_record_live_q  <= 1'b0;
+      track_record_ahead_q <= '0;
+    end else if (!track_record_live_q) begin
+      if (track_complete) begin
+        track_record_live_q  <= 1'b1;
+        track_record_ahead_q <= track_records_q - (CplPtrW + 1)'(pop_ok);
+      end
+    end else if (pop_ok) begin
+      if (track_record_ahead_q == '0) begin
+        track_record_live_q <= 1'b0;
+      end else begin
+        track_record_ahead_q <= track_record_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  a_track_complete_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_push && track_job_live_q |->
+                   (out_jobq_cpl.tag == track_tag_q) == (track_job_ahead_q == '0));
+
+  a_track_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n) track_complete |-> track_job_live_q);
+
+  a_track_take_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_job_take && track_job_live_q && !track_job_taken_q |->
+                   (jobq_ingest_job.desc.tag == track_tag_q) == (track_take_ahead_q == '0));
+
+  a_track_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_handed |-> track_job_live_q && !track_job_taken_q);
+
+  a_track_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_job_live_q && !track_job_taken_q |-> jobq_ingest_job_valid);
+
+  a_track_record_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_record_live_q && track_record_ahead_q == '0 |->
+                   cpl_count_q != '0 && track_head_tag == track_tag_q);
+
 endmodule
 
 bind nyl_jobq nyl_jobq_checker u_checker (
