@@ -132,6 +132,194 @@ module nyl_banks_checker (
   cover property (@(posedge clk) disable iff (!rst_n)
     ingest_core_tok_valid && core_ingest_tok_ready && (bank_loading != '0));
 
+  // ===========================================================================
+  // Owner from hand-over events
+  // ===========================================================================
+
+  // The owner is followed from the hand-over events alone and compared with
+  // the routing of nyl_banks, and lane 0 of every word is kept as its owners
+  // last wrote it. The unit's routing, write data and the core's token ready
+  // are read by upward names, so this section needs no new ports. The proof in
+  // dv/formal covers every lane of a one-lane build and the frozen bit.
+  typedef enum logic [1:0] {
+    TrackNone   = 2'd0,
+    TrackIngest = 2'd1,
+    TrackCore   = 2'd2,
+    TrackOut    = 2'd3
+  } track_owner_e;
+
+  track_owner_e [1:0] track_owner_q;
+  logic [1:0] track_output_at;
+  logic [1:0] track_ingest_write;
+  logic [1:0] track_core_write;
+  logic [1:0] track_ingest_read;
+  logic [1:0] track_core_read;
+  logic [1:0] track_out_read;
+  nyl_pkg::nyl_post_t track_word_q[2][nyl_pkg::MaxCols];
+  logic [nyl_pkg::MaxCols-1:0] track_known_q[2];
+  logic track_ingest_read_q;
+  logic track_core_read_q;
+  logic track_out_read_q;
+  nyl_pkg::nyl_post_t track_ingest_expect_q;
+  nyl_pkg::nyl_post_t track_core_expect_q;
+  nyl_pkg::nyl_post_t track_out_expect_q;
+  int unsigned ingest_write_column;
+  int unsigned core_write_column;
+  int unsigned ingest_read_column;
+  int unsigned core_read_column;
+  int unsigned out_read_column;
+
+  assign ingest_write_column = int'(nyl_banks.ingest_banks_wr_addr);
+  assign core_write_column   = int'(nyl_banks.core_banks_wr_addr);
+  assign ingest_read_column  = int'(nyl_banks.ingest_banks_rd_addr);
+  assign core_read_column    = int'(nyl_banks.core_banks_rd_addr);
+  assign out_read_column     = int'(nyl_banks.out_banks_rd_addr);
+
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      track_output_at[b] = out_token_at[b] && nyl_banks.out_core_tok_ready;
+      track_ingest_write[b] = ingest_banks_wr_en && ingest_banks_bank == 1'(b);
+      track_core_write[b] = core_banks_wr_en && core_banks_bank == 1'(b);
+      track_ingest_read[b] = ingest_banks_rd_en && ingest_banks_bank == 1'(b);
+      track_core_read[b] = core_banks_rd_en && core_banks_bank == 1'(b);
+      track_out_read[b] = out_banks_rd_en && out_banks_bank == 1'(b);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_owner_q <= '{default: TrackNone};
+    end else begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (claim_at[b]) begin
+          track_owner_q[b] <= TrackIngest;
+        end else if (token_at[b] && core_ingest_tok_ready) begin
+          track_owner_q[b] <= TrackCore;
+        end else if (track_output_at[b]) begin
+          track_owner_q[b] <= TrackOut;
+        end else if (release_at[b]) begin
+          track_owner_q[b] <= TrackNone;
+        end
+      end
+    end
+  end
+
+  // Lane 0 of every word, as its owners wrote it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_known_q[0] <= '0;
+      track_known_q[1] <= '0;
+    end else begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (track_owner_q[b] == TrackIngest && track_ingest_write[b] &&
+            nyl_banks.ingest_banks_wr_mask[0] && ingest_write_column < nyl_pkg::MaxCols) begin
+          track_known_q[b][ingest_write_column] <= 1'b1;
+        end
+        if (track_owner_q[b] == TrackCore && track_core_write[b] &&
+            nyl_banks.core_banks_wr_mask[0] && core_write_column < nyl_pkg::MaxCols) begin
+          track_known_q[b][core_write_column] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (track_owner_q[b] == TrackIngest && track_ingest_write[b] &&
+          nyl_banks.ingest_banks_wr_mask[0] && ingest_write_column < nyl_pkg::MaxCols) begin
+        track_word_q[b][ingest_write_column] <= nyl_banks.ingest_banks_wr_data[0].post;
+      end
+      if (track_owner_q[b] == TrackCore && track_core_write[b] &&
+          nyl_banks.core_banks_wr_mask[0] && core_write_column < nyl_pkg::MaxCols) begin
+        track_word_q[b][core_write_column] <= nyl_banks.core_banks_wr_data[0].post;
+      end
+    end
+  end
+
+  // Reads of a known word, with the value before this cycle's write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_ingest_read_q <= 1'b0;
+      track_core_read_q   <= 1'b0;
+      track_out_read_q    <= 1'b0;
+    end else begin
+      track_ingest_read_q <= ingest_banks_rd_en &&
+          track_owner_q[ingest_banks_bank] == TrackIngest &&
+          ingest_read_column < nyl_pkg::MaxCols &&
+          track_known_q[ingest_banks_bank][ingest_read_column];
+      track_core_read_q <= core_banks_rd_en && track_owner_q[core_banks_bank] == TrackCore &&
+          core_read_column < nyl_pkg::MaxCols &&
+          track_known_q[core_banks_bank][core_read_column];
+      track_out_read_q <= out_banks_rd_en && track_owner_q[out_banks_bank] == TrackOut &&
+          out_read_column < nyl_pkg::MaxCols && track_known_q[out_banks_bank][out_read_column];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingest_read_column < nyl_pkg::MaxCols) begin
+      track_ingest_expect_q <= track_word_q[ingest_banks_bank][ingest_read_column];
+    end
+    if (core_read_column < nyl_pkg::MaxCols) begin
+      track_core_expect_q <= track_word_q[core_banks_bank][core_read_column];
+    end
+    if (out_read_column < nyl_pkg::MaxCols) begin
+      track_out_expect_q <= track_word_q[out_banks_bank][out_read_column];
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : gen_track
+    a_track_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (2'(nyl_banks.owner_ingest[b]) + 2'(nyl_banks.owner_core[b]) +
+       2'(nyl_banks.owner_out[b])) <= 2'd1 &&
+      nyl_banks.owner_ingest[b] == (track_owner_q[b] == TrackIngest) &&
+      nyl_banks.owner_core[b] == (track_owner_q[b] == TrackCore) &&
+      nyl_banks.owner_out[b] == (track_owner_q[b] == TrackOut));
+
+    a_track_write_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      nyl_banks.ram_wr_en[b] == ((track_owner_q[b] == TrackIngest && track_ingest_write[b]) ||
+                                 (track_owner_q[b] == TrackCore && track_core_write[b])));
+
+    a_track_write_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      nyl_banks.ram_wr_en[b] |->
+      (track_owner_q[b] == TrackCore ?
+       nyl_banks.ram_wr_addr[b] == nyl_banks.core_banks_wr_addr &&
+       nyl_banks.ram_wr_mask[b] == nyl_banks.core_banks_wr_mask :
+       nyl_banks.ram_wr_addr[b] == nyl_banks.ingest_banks_wr_addr &&
+       nyl_banks.ram_wr_mask[b] == nyl_banks.ingest_banks_wr_mask));
+
+    a_track_read_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      nyl_banks.ram_rd_en[b] |->
+      nyl_banks.ram_rd_addr[b] == (track_owner_q[b] == TrackCore ? nyl_banks.core_banks_rd_addr :
+                                   track_owner_q[b] == TrackOut ? nyl_banks.out_banks_rd_addr :
+                                   nyl_banks.ingest_banks_rd_addr));
+
+    a_track_read_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      nyl_banks.ram_rd_en[b] == ((track_owner_q[b] == TrackIngest && track_ingest_read[b]) ||
+                                 (track_owner_q[b] == TrackCore && track_core_read[b]) ||
+                                 (track_owner_q[b] == TrackOut && track_out_read[b])));
+  end
+
+  // A read of a known word returns it unless its parity flags a fault
+  a_track_ingest_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_ingest_read_q |->
+    nyl_banks.banks_ingest_rd_perr || nyl_banks.banks_ingest_rd_data[0].post == track_ingest_expect_q);
+
+  a_track_core_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_core_read_q |->
+    nyl_banks.banks_core_rd_perr || nyl_banks.banks_core_rd_data[0].post == track_core_expect_q);
+
+  a_track_out_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_out_read_q |->
+    nyl_banks.banks_out_rd_perr || nyl_banks.banks_out_rd_data[0].post == track_out_expect_q);
+
 endmodule
 
 bind nyl_banks nyl_banks_checker u_nyl_banks_checker (
