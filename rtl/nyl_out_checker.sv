@@ -221,6 +221,59 @@ module nyl_out_checker
   c_pass :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tuser);
 
+  // ===========================================================================
+  // Frame life cycle
+  // ===========================================================================
+
+  // Same frame tracking as the proof in dv/formal, which bounds the end of a
+  // frame for codes of up to three information columns. Here the bound is
+  // applied to every code, at the frame's beats plus five ready cycles.
+  localparam int unsigned TrackReadyW = ColW + 1;
+
+  logic                   track_open_q;
+  logic                   track_ended_q;
+  logic                   track_stream_q;
+  logic [TrackReadyW-1:0] track_ready_cycles_q;
+  logic [TrackReadyW-1:0] track_end_bound;
+
+  assign track_end_bound = TrackReadyW'(last_col_q) + TrackReadyW'(6);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_open_q         <= 1'b0;
+      track_ended_q        <= 1'b0;
+      track_stream_q       <= 1'b0;
+      track_ready_cycles_q <= '0;
+    end else if (tok_take) begin
+      track_open_q         <= 1'b0;
+      track_ended_q        <= 1'b0;
+      track_stream_q       <= tok_stream;
+      track_ready_cycles_q <= '0;
+    end else begin
+      if (m_axis_tvalid && m_axis_tready) begin
+        track_open_q  <= !m_axis_tlast;
+        track_ended_q <= m_axis_tlast;
+      end
+      if (out_jobq_cpl_valid) begin
+        track_stream_q <= 1'b0;
+      end
+      if (track_stream_q && !track_ended_q && m_axis_tready && track_ready_cycles_q != '1) begin
+        track_ready_cycles_q <= track_ready_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  a_track_open_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_open_q |-> !out_jobq_cpl_valid && !out_core_tok_ready);
+
+  a_track_one_last :
+  assert property (@(posedge clk) disable iff (!rst_n) track_ended_q |-> !m_axis_tvalid);
+
+  a_track_frame_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_stream_q && !track_ended_q |-> track_ready_cycles_q <= track_end_bound);
+
 endmodule
 
 bind nyl_out nyl_out_checker #(
