@@ -7,4 +7,5 @@
 ../model/nyl_model_pkg.sv
 nyl_tb_if.sv
 nyl_tb_pkg.sv
+nyl_tb_cover.sv
 nyl_tb.sv
