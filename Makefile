@@ -88,6 +88,7 @@ include dv/model/model.mk
 include dv/measure/measure.mk
 include syn/synth.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: test-unit test-unit-cnu test-unit-sched
 

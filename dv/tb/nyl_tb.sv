@@ -75,6 +75,8 @@ module nyl_tb;
   assign probe_if.bank_claim    = dut.ingest_banks_claim_valid;
   assign probe_if.bank_release  = dut.out_ingest_release_valid;
 
+  nyl_tb_cover #(.LANES(LANES), .ED(ED)) u_cover (.clk(clk));
+
   // ===========================================================================
   // Reset window
   // ===========================================================================
