@@ -373,6 +373,48 @@ the TLAST beat with zero data and the pass flag clear. A beat
 that has been presented never changes. ``nyl_out`` checks parity before a beat
 is presented, so a corrupted word is never sent as data.
 
+5.3 Input timing
+----------------
+
+``s_axis_tready`` is driven from a flop. Between frames it is raised as soon
+as the oldest waiting job can be taken, before the first beat of the next
+frame is seen. A first beat whose TID is that job's tag is accepted in the
+cycle it is presented and starts loading the job in the same cycle. A frame
+of n * p beats sent at full rate therefore takes exactly n * p cycles (144
+for the default code with hard input), and the first beat of the next frame
+can be accepted in the cycle after the TLAST beat, with no idle cycle between
+frames.
+
+``s_axis_tready`` is high in cycle c + 1 when all of the conditions below
+hold in cycle c:
+
+* no frame is in progress at the end of cycle c, because none had started or
+  because its TLAST beat is accepted in cycle c (a held first beat, described
+  below, counts as a frame in progress until it is resolved);
+* the oldest job that ``nyl_ingest`` has not yet taken is QUEUED and not
+  aborted;
+* ``nyl_ingest`` takes no job in cycle c;
+* the posterior bank next in turn is FREE at the end of cycle c.
+
+``nyl_ingest`` takes a job in the cycle it loads the first beat of the job's
+frame, in the cycle it ends the job with INPUT_ERROR because a later frame
+arrived, and in the cycle it passes on a job aborted while QUEUED.
+Banks are claimed in strict alternation, one per job in submission order, and
+a bank is FREE again at the latest in the cycle the completion record of its
+job is pushed. The last condition therefore holds whenever the job submitted
+two places ahead of the waiting one is DONE, for example when the waiting job
+has at most one outstanding job ahead of it.
+
+When ``s_axis_tready`` is high between frames, a first beat with any other TID
+is accepted as well and is held inside the block while its tag is looked up.
+``s_axis_tready`` stays low while the beat is held. The beat then loads its
+job once the jobs ahead of it have completed INPUT_ERROR, or starts the
+discard of its frame when its tag names no waiting job. When no job can be
+taken at once, ``s_axis_tready`` stays low between frames and a first beat
+waits while its tag is looked up. It is then accepted and its frame discarded
+when its tag is fenced, or when a job waits and the tag names no waiting job.
+These cases take a few cycles more than a frame that matches.
+
 6. Jobs
 =======
 
@@ -450,7 +492,7 @@ DONE       The job is no longer outstanding. ``ABORT_MISS`` is set.
 ----------------------
 
 Where two requests meet on one resource, the outcome is given in the table
-below.
+below. A job is taken by ``nyl_ingest`` in the cycles listed in section 5.3.
 
 ==========================================================  =========================================================
 Requests                                                    Outcome

@@ -210,6 +210,49 @@ routes each bank's ports from its owner: ``nyl_ingest`` in LOADING,
 ``nyl_core`` in DECODING and ``nyl_out`` in OUTPUT. Its checker asserts that
 no user addresses a bank it does not own.
 
+3.4 Input path
+--------------
+
+``nyl_ingest`` keeps two job contexts, so that a frame can load while the
+initial syndrome of the previous frame is computed. The load context holds
+the job whose frame is loading, with its LLR table, bank and frame limits.
+When the frame ends, or the job ends without data, the job moves to the walk
+context, which runs ``nyl_ingest_walk`` over code table copy B and the job's
+bank and then hands the token on. A job that cannot move because the walk
+context is busy waits in the load context. At most two jobs are inside
+``nyl_ingest`` at once, because each holds one of the two banks.
+
+The frame states are given in the table below.
+
+===========  ====================================================================
+State        Meaning
+===========  ====================================================================
+``Idle``     Between frames
+``Load``     Beats are written into the job's bank
+``Discard``  Beats are accepted and dropped up to TLAST
+``Hold``     A first beat that did not match the offered job is held while its
+             tag is looked up
+===========  ====================================================================
+
+``s_axis_tready`` comes from a flop. Its next value is high in ``Load`` and
+``Discard``, and in ``Idle`` when the offered job is not aborted, no job is
+taken in the cycle, the next bank is free (or released in the cycle) and the
+load context is free. The first beat is compared with the offered job's tag,
+which comes from ``nyl_jobq`` flops, in the cycle it is accepted. On a match
+the job is taken and the beat counted in that cycle, with its frame limits
+taken from the offered job, because the load context is only written at the
+end of the cycle. Any other first beat goes to ``Hold``, where it is kept in
+plane buffer 0 and its tag drives ``ingest_jobq_lookup_tag``. From ``Hold`` the
+beat loads its job, flushes the job ahead with INPUT_ERROR, or starts a
+discard. While ``s_axis_tready`` is low in ``Idle``, the registered tag of the
+waiting beat is looked up in the same way (a probe), and a discard raises
+``s_axis_tready`` for the next cycle only.
+
+The bank port of ``nyl_ingest`` has one bank select. A column write comes one
+cycle after its last plane and takes the port, so the walk holds its table
+read and bank read stages in that cycle. The walk is delayed by at most one
+cycle per column written, which the checker bound allows for.
+
 4. Core
 =======
 

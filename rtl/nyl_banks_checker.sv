@@ -117,8 +117,21 @@ module nyl_banks_checker (
       bank_output[b] |=> bank_output[b] || bank_free[b]);
   end
 
+  // Both banks are LOADING only while the initial syndrome of the older one is
+  // computed and the newer one is written, so writes go to the newer claim
+  logic newest_claim_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_claim_q <= 1'b0;
+    end else if (ingest_banks_claim_valid) begin
+      newest_claim_q <= ingest_banks_claim_bank;
+    end
+  end
+
   a_one_loading :
-  assert property (@(posedge clk) disable iff (!rst_n) !(&bank_loading));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &bank_loading && ingest_banks_wr_en |-> ingest_banks_bank == newest_claim_q);
 
   // ===========================================================================
   // Coverage

@@ -63,20 +63,28 @@ module nyl_ingest
   typedef enum logic [1:0] {
     FrameIdle    = 2'd0,
     FrameLoad    = 2'd1,
-    FrameDiscard = 2'd2
+    FrameDiscard = 2'd2,
+    FrameHold    = 2'd3
   } frame_state_e;
 
   typedef enum logic [1:0] {
-    JobIdle = 2'd0,
-    JobLoad = 2'd1,
-    JobWalk = 2'd2,
-    JobDone = 2'd3
-  } job_state_e;
+    LoadIdle    = 2'd0,
+    LoadActive  = 2'd1,
+    LoadPending = 2'd2
+  } load_state_e;
+
+  typedef enum logic [1:0] {
+    WalkIdle = 2'd0,
+    WalkRun  = 2'd1,
+    WalkDone = 2'd2
+  } walk_state_e;
 
   frame_state_e                frame_state_q;
   frame_state_e                frame_state_d;
-  job_state_e                  job_state_q;
-  job_state_e                  job_state_d;
+  load_state_e                 load_state_q;
+  load_state_e                 load_state_d;
+  walk_state_e                 walk_state_q;
+  walk_state_e                 walk_state_d;
 
   // ===========================================================================
   // Bank alternation
@@ -85,6 +93,8 @@ module nyl_ingest
   logic         [NumBanks-1:0] bank_free_q;
   logic                        bank_next_q;
   logic                        bank_claim;
+  logic                        bank_release_next;
+  logic                        bank_free_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,66 +118,123 @@ module nyl_ingest
     end
   end
 
+  assign bank_release_next = out_ingest_release_valid && out_ingest_release_bank == bank_next_q;
+  assign bank_free_next = bank_free_q[bank_next_q] || bank_release_next;
+
   assign ingest_banks_claim_valid = bank_claim;
-  assign ingest_banks_claim_bank  = bank_next_q;
+  assign ingest_banks_claim_bank = bank_next_q;
 
   // ===========================================================================
-  // Tag probe
+  // Oldest job
   // ===========================================================================
 
-  // TREADY stays low on the first beat of a frame until its tag has been
-  // looked up. The beat is stable while it waits, so the registered TID is
-  // still the beat's own tag when the decision is taken.
+  logic               head_aborted;
+  logic               head_waiting;
+  logic               job_free;
+  logic [   ColW-1:0] head_cols;
+  logic [PlanesW-1:0] head_last_plane;
+
+  assign head_aborted    = jobq_ingest_job_valid && jobq_abort[jobq_ingest_job.slot];
+  assign head_waiting    = jobq_ingest_job_valid && !jobq_abort[jobq_ingest_job.slot];
+  assign job_free        = load_state_q == LoadIdle && bank_free_q[bank_next_q];
+  assign head_cols       = jobq_code_hdr[jobq_ingest_job.desc.code].cols;
+
+  // Builds without soft input take one plane whatever the descriptor says
+  assign head_last_plane = SoftInput ? jobq_ingest_job.desc.planes - PlanesW'(1) : '0;
+
+  // ===========================================================================
+  // First beat
+  // ===========================================================================
+
+  // TREADY is raised between frames while the oldest job waits and can be
+  // taken, before the first beat is seen. A first beat whose TID names that
+  // job loads it in the cycle it is accepted. Any other first beat is held
+  // while its tag is looked up. With no job ready, TREADY stays low and the
+  // waiting beat's tag is looked up instead, as a probe.
+  logic            frame_idle;
+  logic            beat_accept;
+  logic            first_accept;
+  logic            armed_q;
+  logic            beat_tid_match;
+  logic            fast_take;
+  logic            fast_hold;
+  logic            armed_discard;
+  logic [TagW-1:0] tag_q;
   logic            probe_q;
-  logic [TagW-1:0] probe_tag_q;
   logic            probe_ready;
+  logic            hold_active;
+  logic            hold_last_q;
+  logic            tag_head_match;
+
+  assign frame_idle     = frame_state_q == FrameIdle;
+  assign beat_accept    = s_axis_tvalid && s_axis_tready;
+  assign first_accept   = frame_idle && beat_accept;
+  assign beat_tid_match = s_axis_tid == jobq_ingest_job.desc.tag;
+  assign fast_take      = first_accept && !armed_q && beat_tid_match && head_waiting && job_free;
+  assign fast_hold      = first_accept && !armed_q && !fast_take;
+  assign armed_discard  = first_accept && armed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe_q <= 1'b0;
+      tag_q <= '0;
+    end else if (frame_idle && s_axis_tvalid) begin
+      tag_q <= s_axis_tid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_q     <= 1'b0;
+      hold_last_q <= 1'b0;
     end else begin
-      probe_q <= frame_state_q == FrameIdle && frame_state_d == FrameIdle && s_axis_tvalid;
+      probe_q <= frame_idle && s_axis_tvalid && !s_axis_tready;
+      if (fast_hold) begin
+        hold_last_q <= s_axis_tlast;
+      end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probe_tag_q <= '0;
-    end else if (frame_state_q == FrameIdle && s_axis_tvalid && !probe_q) begin
-      probe_tag_q <= s_axis_tid;
-    end
-  end
-
-  assign probe_ready            = frame_state_q == FrameIdle && probe_q && s_axis_tvalid;
-  assign ingest_jobq_lookup_tag = probe_tag_q;
+  // The beat is stable while it waits, so the registered TID is its own tag
+  assign probe_ready            = frame_idle && probe_q && s_axis_tvalid && !s_axis_tready;
+  assign hold_active            = frame_state_q == FrameHold;
+  assign tag_head_match         = head_waiting && tag_q == jobq_ingest_job.desc.tag;
+  assign ingest_jobq_lookup_tag = tag_q;
 
   // ===========================================================================
   // Frame decisions
   // ===========================================================================
 
-  logic head_aborted;
-  logic head_waiting;
-  logic head_match;
-  logic job_free;
+  logic hold_take;
+  logic hold_discard;
+  logic probe_discard;
   logic take_abort;
   logic take_load;
   logic take_flush;
   logic discard_start;
 
-  assign head_aborted = jobq_ingest_job_valid && jobq_abort[jobq_ingest_job.slot];
-  assign head_waiting = jobq_ingest_job_valid && !jobq_abort[jobq_ingest_job.slot];
-  assign head_match = head_waiting && jobq_ingest_job.desc.tag == probe_tag_q;
-  assign job_free = job_state_q == JobIdle && bank_free_q[bank_next_q];
+  assign hold_take = hold_active && tag_head_match && job_free;
+  assign hold_discard = hold_active && !jobq_ingest_tag_waiting;
+  assign probe_discard = probe_ready && !jobq_ingest_tag_waiting
+                      && (jobq_ingest_tag_fenced || head_waiting);
 
   assign take_abort = head_aborted && job_free;
-  assign take_load = probe_ready && head_match && job_free;
-  assign take_flush    = probe_ready && !head_match && head_waiting && jobq_ingest_tag_waiting
-                      && job_free;
-  assign discard_start = probe_ready && !head_match && !jobq_ingest_tag_waiting
-                      && (jobq_ingest_tag_fenced || head_waiting);
+  assign take_load = fast_take || hold_take;
+  assign take_flush    = (probe_ready || hold_active) && jobq_ingest_tag_waiting && head_waiting
+                      && !tag_head_match && job_free;
+  assign discard_start = probe_discard || hold_discard;
 
   assign ingest_jobq_job_ready = take_abort || take_load || take_flush;
   assign bank_claim = ingest_jobq_job_ready;
+
+  // A probe that finds a tag to discard raises TREADY for the next cycle only.
+  // The beat cannot be withdrawn, so it is the one accepted then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= probe_discard;
+    end
+  end
 
   // ===========================================================================
   // Job queue notices
@@ -194,7 +261,7 @@ module nyl_ingest
         fence_set_tag_q <= jobq_ingest_job.desc.tag;
       end
       if (discard_start) begin
-        fence_clear_tag_q <= probe_tag_q;
+        fence_clear_tag_q <= tag_q;
       end
     end
   end
@@ -206,39 +273,27 @@ module nyl_ingest
   assign ingest_jobq_unknown_frame     = unknown_frame_q;
 
   // ===========================================================================
-  // Job context
+  // Load context
   // ===========================================================================
 
-  nyl_job_t                    job_q;
-  logic          [  CodeW-1:0] job_code_q;
-  logic                        job_bank_q;
-  logic          [   ColW-1:0] job_last_column_q;
-  logic          [PlanesW-1:0] job_last_plane_q;
-  nyl_post_t     [ NumLlr-1:0] job_llr_q;
-  nyl_status_e                 job_status_q;
-  nyl_mem_e                    job_mem_q;
-  logic                        job_clean_q;
-  logic          [ UnsatW-1:0] job_unsat_q;
-
-  logic          [   ColW-1:0] head_cols;
-  nyl_code_hdr_t               job_code_hdr;
-  logic          [PlanesW-1:0] head_last_plane;
-
-  assign head_cols       = jobq_code_hdr[jobq_ingest_job.desc.code].cols;
-  assign job_code_hdr    = jobq_code_hdr[job_code_q];
-
-  // Builds without soft input take one plane whatever the descriptor says
-  assign head_last_plane = SoftInput ? jobq_ingest_job.desc.planes - PlanesW'(1) : '0;
+  nyl_job_t                  load_job_q;
+  logic        [  CodeW-1:0] load_code_q;
+  logic                      load_bank_q;
+  logic        [   ColW-1:0] load_last_column_q;
+  logic        [PlanesW-1:0] load_last_plane_q;
+  nyl_post_t   [ NumLlr-1:0] load_llr_q;
+  nyl_status_e               load_status_q;
+  nyl_status_e               load_status_d;
 
   always_ff @(posedge clk) begin
     if (ingest_jobq_job_ready) begin
-      job_q <= jobq_ingest_job;
+      load_job_q <= jobq_ingest_job;
       for (int entry = 0; entry < NumLlr; entry++) begin
         // The table entry -128 is read as -127 to keep posteriors symmetric
         if (jobq_ingest_job.desc.llr[entry] == LlrW'(8'h80)) begin
-          job_llr_q[entry] <= nyl_post_t'(-PostMax);
+          load_llr_q[entry] <= nyl_post_t'(-PostMax);
         end else begin
-          job_llr_q[entry] <= nyl_post_t'(jobq_ingest_job.desc.llr[entry]);
+          load_llr_q[entry] <= nyl_post_t'(jobq_ingest_job.desc.llr[entry]);
         end
       end
     end
@@ -246,15 +301,15 @@ module nyl_ingest
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_code_q        <= '0;
-      job_bank_q        <= 1'b0;
-      job_last_column_q <= '0;
-      job_last_plane_q  <= '0;
+      load_code_q        <= '0;
+      load_bank_q        <= 1'b0;
+      load_last_column_q <= '0;
+      load_last_plane_q  <= '0;
     end else if (ingest_jobq_job_ready) begin
-      job_code_q        <= jobq_ingest_job.desc.code;
-      job_bank_q        <= bank_next_q;
-      job_last_column_q <= head_cols - ColW'(1);
-      job_last_plane_q  <= head_last_plane;
+      load_code_q        <= jobq_ingest_job.desc.code;
+      load_bank_q        <= bank_next_q;
+      load_last_column_q <= head_cols - ColW'(1);
+      load_last_plane_q  <= head_last_plane;
     end
   end
 
@@ -262,31 +317,39 @@ module nyl_ingest
   // Beat accounting
   // ===========================================================================
 
-  logic               beat_accept;
+  // The first beat is counted in the cycle its job is taken, so its limits
+  // come from the offered job rather than the load context
   logic               load_active;
   logic               load_abort;
   logic               load_beat;
+  logic               beat_last;
   logic               last_plane;
   logic               last_beat;
   logic               length_error;
-  logic               load_end;
+  logic               load_finish;
   logic [   ColW-1:0] column_q;
   logic [PlanesW-1:0] plane_q;
+  logic               first_beat;
+  logic [   ColW-1:0] limit_column;
+  logic [PlanesW-1:0] limit_plane;
 
-  assign beat_accept  = s_axis_tvalid && s_axis_tready;
   assign load_active  = frame_state_q == FrameLoad;
-  assign load_abort   = load_active && jobq_abort[job_q.slot];
-  assign load_beat    = load_active && beat_accept && !load_abort;
-  assign last_plane   = plane_q == job_last_plane_q;
-  assign last_beat    = last_plane && column_q == job_last_column_q;
-  assign length_error = load_beat && (s_axis_tlast != last_beat);
-  assign load_end     = load_beat && s_axis_tlast && last_beat;
+  assign first_beat   = frame_idle || hold_active;
+  assign load_abort   = load_active && jobq_abort[load_job_q.slot];
+  assign load_beat    = take_load || (load_active && beat_accept && !load_abort);
+  assign beat_last    = hold_active ? hold_last_q : s_axis_tlast;
+  assign limit_column = first_beat ? head_cols - ColW'(1) : load_last_column_q;
+  assign limit_plane  = first_beat ? head_last_plane : load_last_plane_q;
+  assign last_plane   = plane_q == limit_plane;
+  assign last_beat    = last_plane && column_q == limit_column;
+  assign length_error = load_beat && (beat_last != last_beat);
+  assign load_finish  = (load_beat && (beat_last || last_beat)) || load_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       column_q <= '0;
       plane_q  <= '0;
-    end else if (take_load) begin
+    end else if (frame_state_d != FrameLoad) begin
       column_q <= '0;
       plane_q  <= '0;
     end else if (load_beat) begin
@@ -295,18 +358,56 @@ module nyl_ingest
     end
   end
 
+  always_comb begin
+    load_status_d = load_status_q;
+    if (ingest_jobq_job_ready) begin
+      if (take_abort) begin
+        load_status_d = StAborted;
+      end else if (take_flush || length_error) begin
+        load_status_d = StInputError;
+      end else begin
+        load_status_d = StSuccess;
+      end
+    end else if (load_abort) begin
+      load_status_d = StAborted;
+    end else if (length_error) begin
+      load_status_d = StInputError;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_status_q <= StSuccess;
+    end else begin
+      load_status_q <= load_status_d;
+    end
+  end
+
   // ===========================================================================
   // Frame state
   // ===========================================================================
+
+  frame_state_e load_next;
+
+  assign load_next = beat_last ? FrameIdle : length_error ? FrameDiscard : FrameLoad;
 
   always_comb begin
     frame_state_d = frame_state_q;
     unique case (frame_state_q)
       FrameIdle: begin
-        if (take_load) begin
-          frame_state_d = FrameLoad;
-        end else if (discard_start) begin
-          frame_state_d = FrameDiscard;
+        if (armed_discard) begin
+          frame_state_d = s_axis_tlast ? FrameIdle : FrameDiscard;
+        end else if (fast_take) begin
+          frame_state_d = load_next;
+        end else if (fast_hold) begin
+          frame_state_d = FrameHold;
+        end
+      end
+      FrameHold: begin
+        if (hold_take) begin
+          frame_state_d = load_next;
+        end else if (hold_discard) begin
+          frame_state_d = hold_last_q ? FrameIdle : FrameDiscard;
         end
       end
       FrameLoad: begin
@@ -333,7 +434,32 @@ module nyl_ingest
     end
   end
 
-  assign s_axis_tready = frame_state_q != FrameIdle;
+  // ===========================================================================
+  // Input ready
+  // ===========================================================================
+
+  // Registered, so no input port reaches TREADY in the same cycle. A take in
+  // this cycle moves the offered job and the bank turn, so it clears the
+  // first-beat ready for one cycle.
+  logic first_ready_next;
+  logic ready_q;
+
+  assign first_ready_next = head_waiting && !ingest_jobq_job_ready && bank_free_next
+                         && load_state_d == LoadIdle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      unique case (frame_state_d)
+        FrameLoad, FrameDiscard: ready_q <= 1'b1;
+        FrameIdle:               ready_q <= first_ready_next || probe_discard;
+        default:                 ready_q <= 1'b0;
+      endcase
+    end
+  end
+
+  assign s_axis_tready = ready_q;
 
   // ===========================================================================
   // Plane buffer
@@ -341,13 +467,17 @@ module nyl_ingest
 
   // Earlier planes of a column wait here. The next column's first plane only
   // overwrites plane 0 at the end of the cycle in which the word is mapped.
+  // A held first beat stays in plane 0 until its job is taken.
   logic [NumPlanes-1:0][Lanes-1:0] plane_data_q;
+  logic                            beat_capture;
   logic                            write_q;
   logic [     ColW-1:0]            write_column_q;
 
+  assign beat_capture = beat_accept && (frame_idle || load_active);
+
   for (genvar plane = 0; plane < NumPlanes; plane++) begin : gen_plane
     always_ff @(posedge clk) begin
-      if (load_beat && plane_q == PlanesW'(plane)) begin
+      if (beat_capture && plane_q == PlanesW'(plane)) begin
         plane_data_q[plane] <= s_axis_tdata;
       end
     end
@@ -369,12 +499,14 @@ module nyl_ingest
   // LLR mapping
   // ===========================================================================
 
+  // The load context still belongs to the written column's job, because a
+  // take only replaces it at the end of the write cycle
   logic [Lanes-1:0] plane1_bits;
   logic [Lanes-1:0] plane2_bits;
 
   if (SoftInput) begin : gen_soft_index
-    assign plane1_bits = plane_data_q[1] & {Lanes{job_last_plane_q >= PlanesW'(1)}};
-    assign plane2_bits = plane_data_q[2] & {Lanes{job_last_plane_q >= PlanesW'(2)}};
+    assign plane1_bits = plane_data_q[1] & {Lanes{load_last_plane_q >= PlanesW'(1)}};
+    assign plane2_bits = plane_data_q[2] & {Lanes{load_last_plane_q >= PlanesW'(2)}};
   end else begin : gen_hard_index
     assign plane1_bits = '0;
     assign plane2_bits = '0;
@@ -383,7 +515,7 @@ module nyl_ingest
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       ingest_banks_wr_data[lane].frozen = 1'b0;
-      ingest_banks_wr_data[lane].post = job_llr_q[{
+      ingest_banks_wr_data[lane].post = load_llr_q[{
         plane2_bits[lane], plane1_bits[lane], plane_data_q[0][lane]
       }];
     end
@@ -392,7 +524,51 @@ module nyl_ingest
   assign ingest_banks_wr_en   = write_q;
   assign ingest_banks_wr_addr = write_column_q;
   assign ingest_banks_wr_mask = '1;
-  assign ingest_banks_bank    = job_bank_q;
+
+  // ===========================================================================
+  // Walk context
+  // ===========================================================================
+
+  nyl_job_t                   walk_job_q;
+  logic          [ CodeW-1:0] walk_code_q;
+  logic                       walk_bank_q;
+  logic          [  ColW-1:0] walk_last_column_q;
+  nyl_status_e                walk_status_q;
+  nyl_mem_e                   walk_mem_q;
+  logic                       walk_clean_q;
+  logic          [UnsatW-1:0] walk_unsat_q;
+  logic                       walk_accept;
+  logic                       walk_move;
+  logic                       walk_start;
+  nyl_code_hdr_t              walk_code_hdr;
+
+  assign walk_accept = walk_state_q == WalkIdle;
+  assign walk_move     = walk_accept && ((load_state_q == LoadActive && load_finish)
+                                      || load_state_q == LoadPending);
+  assign walk_start = walk_move && load_status_d == StSuccess;
+  assign walk_code_hdr = jobq_code_hdr[walk_code_q];
+
+  always_ff @(posedge clk) begin
+    if (walk_move) begin
+      walk_job_q <= load_job_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_code_q        <= '0;
+      walk_bank_q        <= 1'b0;
+      walk_last_column_q <= '0;
+    end else if (walk_move) begin
+      walk_code_q        <= load_code_q;
+      walk_bank_q        <= load_bank_q;
+      walk_last_column_q <= load_last_column_q;
+    end
+  end
+
+  // The walk reads the bank through the same port that loads the other bank,
+  // so it holds for a cycle whenever a column is written
+  assign ingest_banks_bank = write_q ? load_bank_q : walk_bank_q;
 
   // ===========================================================================
   // Initial syndrome
@@ -409,10 +585,11 @@ module nyl_ingest
   ) u_walk (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .ingest_walk_start      (load_end),
-      .ingest_walk_code       (job_code_q),
-      .ingest_walk_last_column(job_last_column_q),
-      .ingest_walk_code_hdr   (job_code_hdr),
+      .ingest_walk_start      (walk_start),
+      .ingest_walk_hold       (write_q),
+      .ingest_walk_code       (walk_code_q),
+      .ingest_walk_last_column(walk_last_column_q),
+      .ingest_walk_code_hdr   (walk_code_hdr),
       .walk_ingest_done       (walk_done),
       .walk_ingest_perr       (walk_perr),
       .walk_ingest_perr_mem   (walk_perr_mem),
@@ -429,72 +606,87 @@ module nyl_ingest
   );
 
   // ===========================================================================
-  // Job state
+  // Job states
   // ===========================================================================
 
   logic token_load;
 
   always_comb begin
-    job_state_d = job_state_q;
-    unique case (job_state_q)
-      JobIdle: begin
+    load_state_d = load_state_q;
+    unique case (load_state_q)
+      LoadIdle: begin
         if (take_load) begin
-          job_state_d = JobLoad;
+          load_state_d = load_finish ? LoadPending : LoadActive;
         end else if (take_abort || take_flush) begin
-          job_state_d = JobDone;
+          load_state_d = LoadPending;
         end
       end
-      JobLoad: begin
-        if (load_abort || length_error) begin
-          job_state_d = JobDone;
-        end else if (load_end) begin
-          job_state_d = JobWalk;
+      LoadActive: begin
+        if (load_finish) begin
+          load_state_d = walk_accept ? LoadIdle : LoadPending;
         end
       end
-      JobWalk: begin
+      LoadPending: begin
+        if (walk_accept) begin
+          load_state_d = LoadIdle;
+        end
+      end
+      default: load_state_d = LoadIdle;
+    endcase
+  end
+
+  always_comb begin
+    walk_state_d = walk_state_q;
+    unique case (walk_state_q)
+      WalkIdle: begin
+        if (walk_start) begin
+          walk_state_d = WalkRun;
+        end else if (walk_move) begin
+          walk_state_d = WalkDone;
+        end
+      end
+      WalkRun: begin
         if (walk_done) begin
-          job_state_d = JobDone;
+          walk_state_d = WalkDone;
         end
       end
-      JobDone: begin
+      WalkDone: begin
         if (token_load) begin
-          job_state_d = JobIdle;
+          walk_state_d = WalkIdle;
         end
       end
-      default: job_state_d = JobIdle;
+      default: walk_state_d = WalkIdle;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_state_q <= JobIdle;
+      load_state_q <= LoadIdle;
+      walk_state_q <= WalkIdle;
     end else begin
-      job_state_q <= job_state_d;
+      load_state_q <= load_state_d;
+      walk_state_q <= walk_state_d;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_status_q <= StSuccess;
-      job_mem_q    <= MemNone;
-      job_clean_q  <= 1'b0;
-      job_unsat_q  <= '0;
-    end else if (ingest_jobq_job_ready) begin
-      job_status_q <= take_abort ? StAborted : take_flush ? StInputError : StSuccess;
-      job_mem_q    <= MemNone;
-      job_clean_q  <= 1'b0;
-      job_unsat_q  <= '0;
-    end else if (load_abort) begin
-      job_status_q <= StAborted;
-    end else if (length_error) begin
-      job_status_q <= StInputError;
-    end else if (job_state_q == JobWalk && walk_done) begin
+      walk_status_q <= StSuccess;
+      walk_mem_q    <= MemNone;
+      walk_clean_q  <= 1'b0;
+      walk_unsat_q  <= '0;
+    end else if (walk_move) begin
+      walk_status_q <= load_status_d;
+      walk_mem_q    <= MemNone;
+      walk_clean_q  <= 1'b0;
+      walk_unsat_q  <= '0;
+    end else if (walk_state_q == WalkRun && walk_done) begin
       if (walk_perr) begin
-        job_status_q <= StParityError;
-        job_mem_q    <= walk_perr_mem;
+        walk_status_q <= StParityError;
+        walk_mem_q    <= walk_perr_mem;
       end else begin
-        job_clean_q <= walk_clean;
-        job_unsat_q <= walk_unsat;
+        walk_clean_q <= walk_clean;
+        walk_unsat_q <= walk_unsat;
       end
     end
   end
@@ -506,7 +698,7 @@ module nyl_ingest
   logic       token_valid_q;
   nyl_token_t token_q;
 
-  assign token_load = job_state_q == JobDone && (!token_valid_q || core_ingest_tok_ready);
+  assign token_load = walk_state_q == WalkDone && (!token_valid_q || core_ingest_tok_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,14 +712,14 @@ module nyl_ingest
 
   always_ff @(posedge clk) begin
     if (token_load) begin
-      token_q.job        <= job_q;
-      token_q.bank       <= job_bank_q;
-      token_q.loaded     <= job_status_q == StSuccess;
-      token_q.clean      <= job_clean_q;
-      token_q.status     <= job_status_q;
-      token_q.mem        <= job_mem_q;
+      token_q.job        <= walk_job_q;
+      token_q.bank       <= walk_bank_q;
+      token_q.loaded     <= walk_status_q == StSuccess;
+      token_q.clean      <= walk_clean_q;
+      token_q.status     <= walk_status_q;
+      token_q.mem        <= walk_mem_q;
       token_q.iterations <= '0;
-      token_q.unsat      <= job_unsat_q;
+      token_q.unsat      <= walk_unsat_q;
     end
   end
 

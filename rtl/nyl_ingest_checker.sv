@@ -44,19 +44,26 @@ module nyl_ingest_checker
     input logic                       core_ingest_tok_ready,
     // internal
     input logic           [      1:0] frame_state_q,
-    input logic           [      1:0] job_state_q,
+    input logic           [      1:0] frame_state_d,
+    input logic           [      1:0] load_state_q,
+    input logic           [      1:0] walk_state_q,
     input logic                       head_waiting,
+    input logic                       armed_q,
     input logic                       take_flush,
     input logic                       discard_start,
-    input logic           [CodeW-1:0] job_code_q,
-    input logic           [ ColW-1:0] job_last_column_q
+    input logic           [ ColW-1:0] load_last_column_q,
+    input logic           [CodeW-1:0] walk_code_q,
+    input logic           [ ColW-1:0] walk_last_column_q
 );
 
   localparam int unsigned NumBanks = 2;
   localparam logic [1:0] FrameLoad = 2'd1;
-  localparam logic [1:0] JobLoad = 2'd1;
-  localparam logic [1:0] JobWalk = 2'd2;
-  localparam int unsigned WalkBound = MaxEdges + 16;
+  localparam logic [1:0] FrameHold = 2'd3;
+  localparam logic [1:0] LoadActive = 2'd1;
+  localparam logic [1:0] WalkRun = 2'd1;
+
+  // The walk holds for each column written into the other bank
+  localparam int unsigned WalkBound = MaxEdges + MaxCols + 16;
   localparam int unsigned WalkCountW = $clog2(WalkBound + 2);
 
   // ===========================================================================
@@ -161,7 +168,7 @@ module nyl_ingest_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_cycles_q <= '0;
-    end else if (job_state_q == JobWalk) begin
+    end else if (walk_state_q == WalkRun) begin
       if (walk_cycles_q != WalkCountW'(WalkBound + 1)) begin
         walk_cycles_q <= walk_cycles_q + WalkCountW'(1);
       end
@@ -190,8 +197,8 @@ module nyl_ingest_checker
   always_comb begin
     code_entries = '0;
     for (int row = 0; row < MaxRows; row++) begin
-      if (RowW'(row) < jobq_code_hdr[job_code_q].rows) begin
-        code_entries = code_entries + (EdgeW + 1)'(jobq_code_hdr[job_code_q].degree[row]);
+      if (RowW'(row) < jobq_code_hdr[walk_code_q].rows) begin
+        code_entries = code_entries + (EdgeW + 1)'(jobq_code_hdr[walk_code_q].degree[row]);
       end
     end
   end
@@ -227,8 +234,43 @@ module nyl_ingest_checker
   else $error("frame accepted with no waiting job and no fence");
 
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    (frame_state_q == FrameLoad) == (job_state_q == JobLoad))
+    (frame_state_q == FrameLoad) == (load_state_q == LoadActive))
   else $error("frame load and job load out of step");
+
+  // ===========================================================================
+  // Frame hand-over
+  // ===========================================================================
+
+  logic in_frame_next;
+  logic head_ready;
+  logic bank_free_next;
+
+  // A held first beat counts as a frame in progress until it is resolved
+  assign in_frame_next = (beat_handshake ? !s_axis_tlast : in_frame_q)
+                      || frame_state_d == FrameHold;
+  assign head_ready = head_waiting && !ingest_jobq_job_ready;
+  assign bank_free_next = free_q[claim_expect_q]
+                       || (out_ingest_release_valid && out_ingest_release_bank == claim_expect_q);
+
+  // With a job waiting and its bank free, TREADY is high in the next cycle
+  // whether or not a frame ends in this one
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    !in_frame_next && head_ready && bank_free_next |=> s_axis_tready)
+  else $error("TREADY low between frames with a job waiting and a bank free");
+
+  // A first beat that names the waiting job takes it in its own cycle
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    beat_handshake && !in_frame_q && !armed_q && head_waiting && free_q[claim_expect_q]
+      && s_axis_tid == jobq_ingest_job.desc.tag |-> ingest_jobq_job_ready)
+  else $error("first beat of the waiting job did not take it");
+
+  // Back-to-back frames, the second loading with no idle cycle
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    beat_handshake && s_axis_tlast ##1 beat_handshake && ingest_jobq_job_ready);
+
+  // The same with a frame of the other bank loading while the walk runs
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    walk_state_q == WalkRun && ingest_banks_wr_en);
 
   // ===========================================================================
   // Jobs and fences
@@ -290,20 +332,23 @@ module nyl_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_banks_wr_en
       |-> &ingest_banks_wr_mask && !write_frozen_any && !write_floor_any
-          && ingest_banks_wr_addr <= job_last_column_q)
+          && ingest_banks_wr_addr <= load_last_column_q)
   else $error("bank write with bad mask, lane or address");
 
-  // The walk reads only after the last column is written and visible
+  // The walk reads only after the last column of its bank is written and
+  // visible, and never in a cycle that writes
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_banks_rd_en
-      |-> !ingest_banks_wr_en && !$past(
+      |-> !ingest_banks_wr_en && !($past(
       ingest_banks_wr_en
-  ) && ingest_banks_rd_addr <= job_last_column_q)
+  ) && $past(
+      ingest_banks_bank
+  ) == ingest_banks_bank) && ingest_banks_rd_addr <= walk_last_column_q)
   else $error("bank read overlaps the load or leaves the code");
 
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     ingest_ct_rd_en
-      |-> ingest_ct_rd_addr.code == job_code_q
+      |-> ingest_ct_rd_addr.code == walk_code_q
           && (EdgeW + 1)'(ingest_ct_rd_addr.entry) < code_entries)
   else $error("code table read past the code");
 
@@ -396,10 +441,14 @@ bind nyl_ingest nyl_ingest_checker #(
     .ingest_core_tok              (ingest_core_tok),
     .core_ingest_tok_ready        (core_ingest_tok_ready),
     .frame_state_q                (frame_state_q),
-    .job_state_q                  (job_state_q),
+    .frame_state_d                (frame_state_d),
+    .load_state_q                 (load_state_q),
+    .walk_state_q                 (walk_state_q),
     .head_waiting                 (head_waiting),
+    .armed_q                      (armed_q),
     .take_flush                   (take_flush),
     .discard_start                (discard_start),
-    .job_code_q                   (job_code_q),
-    .job_last_column_q            (job_last_column_q)
+    .load_last_column_q           (load_last_column_q),
+    .walk_code_q                  (walk_code_q),
+    .walk_last_column_q           (walk_last_column_q)
 );

@@ -12,6 +12,7 @@ module nyl_ingest_walk
     input  logic                        rst_n,
     // job
     input  logic                        ingest_walk_start,
+    input  logic                        ingest_walk_hold,
     input  logic           [ CodeW-1:0] ingest_walk_code,
     input  logic           [  ColW-1:0] ingest_walk_last_column,
     input  nyl_code_hdr_t               ingest_walk_code_hdr,
@@ -69,7 +70,12 @@ module nyl_ingest_walk
   // Stop at the table end as well, so a header that was never validated cannot hang the walk
   assign final_s0 = (last_s0 && layer_q == last_layer) || entry_q == EdgeW'(MaxEdges - 1);
 
-  assign ingest_ct_rd_en = issue_q;
+  // A hold stops the front stages up to the bank read. The table data stays
+  // at the memory output, because no new read is issued while held.
+  logic advance;
+
+  assign advance = !ingest_walk_hold;
+  assign ingest_ct_rd_en = issue_q && advance;
   assign ingest_ct_rd_addr.code = ingest_walk_code;
   assign ingest_ct_rd_addr.entry = entry_q;
 
@@ -84,8 +90,10 @@ module nyl_ingest_walk
       entry_q    <= '0;
       layer_q    <= '0;
       position_q <= '0;
-    end else if (issue_q) begin
-      issue_q    <= !final_s0 && !error_detect;
+    end else if (error_detect || error_q) begin
+      issue_q <= 1'b0;
+    end else if (issue_q && advance) begin
+      issue_q    <= !final_s0;
       entry_q    <= entry_q + EdgeW'(1);
       layer_q    <= last_s0 ? layer_q + RowW'(1) : layer_q;
       position_q <= last_s0 ? '0 : position_q + DegW'(1);
@@ -105,7 +113,7 @@ module nyl_ingest_walk
       valid_s1 <= 1'b0;
       first_s1 <= 1'b0;
       last_s1  <= 1'b0;
-    end else begin
+    end else if (advance) begin
       valid_s1 <= issue_q;
       if (issue_q) begin
         first_s1 <= first_s0;
@@ -129,7 +137,7 @@ module nyl_ingest_walk
       table_perr_s2 <= 1'b0;
       column_s2     <= '0;
       shift_s2      <= '0;
-    end else begin
+    end else if (advance) begin
       valid_s2 <= valid_s1;
       if (valid_s1) begin
         first_s2      <= first_s1;
@@ -149,7 +157,10 @@ module nyl_ingest_walk
   // this codeword and its parity is meaningless. It contributes zero signs.
   logic read_s2;
 
-  assign read_s2 = valid_s2 && !table_perr_s2 && !error_q && column_s2 <= ingest_walk_last_column;
+  logic pass_s2;
+
+  assign pass_s2 = valid_s2 && advance;
+  assign read_s2 = pass_s2 && !table_perr_s2 && !error_q && column_s2 <= ingest_walk_last_column;
   assign ingest_banks_rd_en = read_s2;
   assign ingest_banks_rd_addr = column_s2;
 
@@ -167,9 +178,9 @@ module nyl_ingest_walk
       last_s3  <= 1'b0;
       shift_s3 <= '0;
     end else begin
-      valid_s3 <= valid_s2;
+      valid_s3 <= pass_s2;
       read_s3  <= read_s2;
-      if (valid_s2) begin
+      if (pass_s2) begin
         first_s3 <= first_s2;
         last_s3  <= last_s2;
         shift_s3 <= shift_s2;
