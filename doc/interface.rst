@@ -95,12 +95,25 @@ its first beat by the channel controller.
 ===============
 
 Registers are 32 bits wide at word-aligned byte offsets. A write must have all
-four strobes set. A read returns the register as it stood in the setup phase
-of its transfer. Write checks and side effects take effect in the access
-phase, and ``pready`` is high in every access phase once the block is out of
-reset, so transfers have no wait states. The access types used below are RO (read only), RW (read and
-write), WO (write only, reads return zero), W1C (write one to clear) and WA
-(write action, the written data selects the action).
+four strobes set. Every transfer has exactly one wait state, as given in the
+table below. ``prdata``, ``pready`` and ``pslverr`` are driven from flops, so no
+APB input reaches an APB output in the same cycle.
+
+=====  ==========================  ==========  ==============================================
+Cycle  Phase                       ``pready``  Block
+=====  ==========================  ==========  ==============================================
+1      Setup                       low         Read data is captured
+2      Access, first cycle         low         Write checks and side effects take place
+3      Access, second cycle        high        ``prdata`` and ``pslverr`` are valid, the
+                                               transfer completes
+=====  ==========================  ==========  ==============================================
+
+A read therefore returns the register as it stood in the setup phase of its
+transfer, and a transfer that follows a write sees all of the write's effects.
+``pslverr`` is low in every cycle except the last cycle of a refused transfer.
+The access types used below are RO (read only), RW (read and write), WO (write
+only, reads return zero), W1C (write one to clear) and WA (write action, the
+written data selects the action).
 
 The register map is given in the table below.
 
@@ -492,7 +505,9 @@ DONE       The job is no longer outstanding. ``ABORT_MISS`` is set.
 ----------------------
 
 Where two requests meet on one resource, the outcome is given in the table
-below. A job is taken by ``nyl_ingest`` in the cycles listed in section 5.3.
+below. For an APB request, the cycle is the first cycle of its access phase,
+in which its checks and side effects take place. A job is taken by
+``nyl_ingest`` in the cycles listed in section 5.3.
 
 ==========================================================  =========================================================
 Requests                                                    Outcome

@@ -255,13 +255,17 @@ module nyl_jobq
     end
   end
 
+  // Every transfer has one wait state. Checks and side effects take place in
+  // the first access cycle and the response is registered for the second, so
+  // no APB input reaches pready, pslverr or prdata in the same cycle.
   logic apb_access;
   logic apb_capture;
+  logic apb_response_q;
   logic bad_access;
   logic reg_write;
 
-  assign apb_access = psel & penable & apb_ready_q;
-  assign apb_capture = psel & ~apb_access;
+  assign apb_access = psel & penable & apb_ready_q & ~apb_response_q;
+  assign apb_capture = psel & ~apb_access & ~apb_response_q;
   assign bad_access = apb_access & ((apb_sel == SelNone) ||
                                     (pwrite && (apb_read_only || pstrb != '1)));
   assign reg_write = apb_access & pwrite & ~bad_access;
@@ -620,8 +624,24 @@ module nyl_jobq
     end
   end
 
+  logic apb_error;
+  logic apb_error_q;
+
+  assign apb_error = bad_access | (|submit_error) | code_locked | code_header_bad | pop_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_response_q <= 1'b0;
+      apb_error_q    <= 1'b0;
+    end else begin
+      apb_response_q <= apb_access;
+      apb_error_q    <= apb_error;
+    end
+  end
+
   assign irq     = irq_q;
-  assign pslverr = bad_access | (|submit_error) | code_locked | code_header_bad | pop_empty;
+  assign pready  = apb_response_q;
+  assign pslverr = apb_error_q;
 
   // ===========================================================================
   // Performance counters
@@ -741,7 +761,7 @@ module nyl_jobq
   end
 
   // Read data is captured in the setup phase, so a read returns the register
-  // as it stood then. This keeps the register mux off the prdata output path.
+  // as it stood then
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_q <= '0;
@@ -751,7 +771,6 @@ module nyl_jobq
   end
 
   assign prdata = read_data_q;
-  assign pready = apb_ready_q;
 
   // Unused inputs
   logic unused_pprot;

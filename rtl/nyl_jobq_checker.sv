@@ -32,6 +32,9 @@ module nyl_jobq_checker
     input logic                                 out_jobq_cpl_late_abort,
     input logic                                 jobq_out_cpl_ready,
     // Register file state
+    input logic                                 apb_ready_q,
+    input logic                                 apb_first,
+    input logic                                 apb_error,
     input logic                                 submit_ok,
     input logic                                 pop_ok,
     input logic                                 write_abort,
@@ -62,7 +65,7 @@ module nyl_jobq_checker
   logic [ApbAddrW+ApbDataW+ApbDataW/8:0] apb_request;
   logic                                  job_stalled;
   logic                                  cpl_stalled;
-  logic                                  apb_write;
+  logic                                  apb_first_write;
   logic                                  cpl_push;
   logic [    $bits(nyl_cpl_t)+SlotW-1:0] cpl_offer;
   logic [                       SlotW:0] taken_count;
@@ -73,7 +76,7 @@ module nyl_jobq_checker
   assign apb_request = {paddr, pwrite, pwdata, pstrb};
   assign job_stalled = jobq_ingest_job_valid & ~ingest_jobq_job_ready;
   assign cpl_stalled = out_jobq_cpl_valid & ~jobq_out_cpl_ready;
-  assign apb_write   = apb_access & pwrite;
+  assign apb_first_write = apb_first & pwrite;
   assign cpl_offer   = {out_jobq_cpl, out_jobq_cpl_slot};
   assign cpl_push    = out_jobq_cpl_valid & jobq_out_cpl_ready;
   assign taken_count = (SlotW + 1)'($countones(slot_taken_q));
@@ -106,17 +109,31 @@ module nyl_jobq_checker
   a_apb_wait_stable :
   assert property (@(posedge clk) disable iff (!rst_n) apb_waiting |=> $stable(apb_request));
 
-  a_apb_ready_out_of_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> pready);
+  // One wait state: the first access cycle acts, the second completes
+  a_apb_first_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_first == (psel && penable && !pready && apb_ready_q));
+
+  a_apb_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_first |=> pready && psel && penable);
+
+  a_apb_ready_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(apb_first));
+
+  a_apb_error_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_first |=> pslverr == $past(apb_error));
 
   a_apb_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> apb_access);
 
+  a_apb_error_only_acting :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_error |-> apb_first);
+
   a_submit_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) submit_ok |-> apb_write);
+  assert property (@(posedge clk) disable iff (!rst_n) submit_ok |-> apb_first_write);
 
   a_pop_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_ok |-> apb_write);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_ok |-> apb_first_write);
 
   // ===========================================================================
   // Job queue shape
@@ -307,7 +324,7 @@ module nyl_jobq_checker
                    jobq_ct_wr_addr.entry < EdgeW'(MaxEdges));
 
   a_ct_write_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_ct_wr_valid |-> $past(apb_write));
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_ct_wr_valid |-> $past(apb_first_write));
 
   // ===========================================================================
   // Errors and interrupt
@@ -350,6 +367,9 @@ bind nyl_jobq nyl_jobq_checker u_checker (
     .out_jobq_cpl_slot      (out_jobq_cpl_slot),
     .out_jobq_cpl_late_abort(out_jobq_cpl_late_abort),
     .jobq_out_cpl_ready     (jobq_out_cpl_ready),
+    .apb_ready_q            (apb_ready_q),
+    .apb_first              (apb_access),
+    .apb_error              (apb_error),
     .submit_ok              (submit_ok),
     .pop_ok                 (pop_ok),
     .write_abort            (write_abort),

@@ -8,7 +8,7 @@ module nyl_jobq_queue
 (
     input  logic                               clk,
     input  logic                               rst_n,
-    // Requests from the register file, in the APB access phase
+    // Requests from the register file, in the first APB access cycle
     input  logic                               jobq_queue_submit_valid,
     input  nyl_job_desc_t                      jobq_queue_submit_desc,
     input  logic          [          TagW-1:0] jobq_queue_tag,
