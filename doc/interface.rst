@@ -95,12 +95,25 @@ its first beat by the channel controller.
 ===============
 
 Registers are 32 bits wide at word-aligned byte offsets. A write must have all
-four strobes set. A read returns the register as it stood in the setup phase
-of its transfer. Write checks and side effects take effect in the access
-phase, and ``pready`` is high in every access phase once the block is out of
-reset, so transfers have no wait states. The access types used below are RO (read only), RW (read and
-write), WO (write only, reads return zero), W1C (write one to clear) and WA
-(write action, the written data selects the action).
+four strobes set. Every transfer has exactly one wait state, as given in the
+table below. ``prdata``, ``pready`` and ``pslverr`` are driven from flops, so no
+APB input reaches an APB output in the same cycle.
+
+=====  ==========================  ==========  ==============================================
+Cycle  Phase                       ``pready``  Block
+=====  ==========================  ==========  ==============================================
+1      Setup                       low         Read data is captured
+2      Access, first cycle         low         Write checks and side effects take place
+3      Access, second cycle        high        ``prdata`` and ``pslverr`` are valid, the
+                                               transfer completes
+=====  ==========================  ==========  ==============================================
+
+A read therefore returns the register as it stood in the setup phase of its
+transfer, and a transfer that follows a write sees all of the write's effects.
+``pslverr`` is low in every cycle except the last cycle of a refused transfer.
+The access types used below are RO (read only), RW (read and write), WO (write
+only, reads return zero), W1C (write one to clear) and WA (write action, the
+written data selects the action).
 
 The register map is given in the table below.
 
@@ -373,6 +386,48 @@ the TLAST beat with zero data and the pass flag clear. A beat
 that has been presented never changes. ``nyl_out`` checks parity before a beat
 is presented, so a corrupted word is never sent as data.
 
+5.3 Input timing
+----------------
+
+``s_axis_tready`` is driven from a flop. Between frames it is raised as soon
+as the oldest waiting job can be taken, before the first beat of the next
+frame is seen. A first beat whose TID is that job's tag is accepted in the
+cycle it is presented and starts loading the job in the same cycle. A frame
+of n * p beats sent at full rate therefore takes exactly n * p cycles (144
+for the default code with hard input), and the first beat of the next frame
+can be accepted in the cycle after the TLAST beat, with no idle cycle between
+frames.
+
+``s_axis_tready`` is high in cycle c + 1 when all of the conditions below
+hold in cycle c:
+
+* no frame is in progress at the end of cycle c, because none had started or
+  because its TLAST beat is accepted in cycle c (a held first beat, described
+  below, counts as a frame in progress until it is resolved);
+* the oldest job that ``nyl_ingest`` has not yet taken is QUEUED and not
+  aborted;
+* ``nyl_ingest`` takes no job in cycle c;
+* the posterior bank next in turn is FREE at the end of cycle c.
+
+``nyl_ingest`` takes a job in the cycle it loads the first beat of the job's
+frame, in the cycle it ends the job with INPUT_ERROR because a later frame
+arrived, and in the cycle it passes on a job aborted while QUEUED.
+Banks are claimed in strict alternation, one per job in submission order, and
+a bank is FREE again at the latest in the cycle the completion record of its
+job is pushed. The last condition therefore holds whenever the job submitted
+two places ahead of the waiting one is DONE, for example when the waiting job
+has at most one outstanding job ahead of it.
+
+When ``s_axis_tready`` is high between frames, a first beat with any other TID
+is accepted as well and is held inside the block while its tag is looked up.
+``s_axis_tready`` stays low while the beat is held. The beat then loads its
+job once the jobs ahead of it have completed INPUT_ERROR, or starts the
+discard of its frame when its tag names no waiting job. When no job can be
+taken at once, ``s_axis_tready`` stays low between frames and a first beat
+waits while its tag is looked up. It is then accepted and its frame discarded
+when its tag is fenced, or when a job waits and the tag names no waiting job.
+These cases take a few cycles more than a frame that matches.
+
 6. Jobs
 =======
 
@@ -450,7 +505,9 @@ DONE       The job is no longer outstanding. ``ABORT_MISS`` is set.
 ----------------------
 
 Where two requests meet on one resource, the outcome is given in the table
-below.
+below. For an APB request, the cycle is the first cycle of its access phase,
+in which its checks and side effects take place. A job is taken by
+``nyl_ingest`` in the cycles listed in section 5.3.
 
 ==========================================================  =========================================================
 Requests                                                    Outcome
