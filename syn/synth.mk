@@ -112,7 +112,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
 gls: check-flow | $(GLS_WORK)
 	command -v iverilog >/dev/null || { echo "missing tool: iverilog"; exit 1; }
 	$(call syn_flow,$(GLS_WORK),nyl_top,$(GLS_BUILD)) synth
-	models="$$(ls $(GLS_MACROS)/*.v 2>/dev/null)"; \
+	models="$$(ls $(GLS_MACROS)/*.sv 2>/dev/null)"; \
 	  test -n "$$models" || { echo "no macro models in $(GLS_MACROS)"; exit 1; }; \
 	  iverilog -g2012 -o $(GLS_WORK)/nyl_gls_tb -s nyl_gls_tb \
 	    -P nyl_gls_tb.LANES=$(call build_lanes,$(GLS_BUILD)) \
