@@ -44,6 +44,8 @@ def parse(path):
             header = re.fullmatch(r"== (\w+(?: \w+ \w+)?)", line)
             if header:
                 current = header.group(1)
+                if current.split()[0] not in LINE_FORMS:
+                    raise ValueError(f"line {number}: unknown section '{current}'")
                 if current in sections:
                     raise ValueError(f"line {number}: section '{current}' repeated")
                 sections[current] = []
