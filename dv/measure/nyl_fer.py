@@ -31,6 +31,7 @@ OFFSET = 2
 LIMIT = 20
 SNR_STEP_DB = 0.05
 MAX_POINTS = 8
+NUM_ENTRIES = 8
 START_DB = {"fixed-point": 6.30, "floating-point": 6.10}
 SEED_BASE = {"fixed-point": 7000, "floating-point": 9000}
 
@@ -58,7 +59,20 @@ def fixed_point(sim, cases, snr):
     if run.returncode != 0 or "failures" not in metrics or int(metrics.get("codewords", -1)) != CODEWORDS:
         raise RuntimeError(f"fixed-point run at {snr:.3f} dB failed (exit {run.returncode}):\n"
                            + run.stdout[-2000:] + run.stderr[-2000:])
+    if metrics["llr_table"] != expected_table(snr):
+        raise RuntimeError(f"fixed-point LLR table {metrics['llr_table']} at {snr:.3f} dB, "
+                           f"the page model gives {expected_table(snr)}")
     return int(metrics["failures"]), float(metrics["mean_iterations"]), metrics
+
+
+def expected_table(snr):
+    """Table of the soft-read rule from the bin LLRs of the sum-product side."""
+    llr = nyl_spa.bin_llrs(snr, STEP_SIGMAS, PLANES)
+    entries = {}
+    for bin_number, value in enumerate(llr):
+        scaled = LLR_SCALE * value
+        entries[nyl_spa.bin_index(bin_number)] = max(-127, min(127, int(math.copysign(math.floor(abs(scaled) + 0.5), scaled))))
+    return ",".join(str(entries[index]) for index in range(NUM_ENTRIES))
 
 
 def floating_point(code, snr):

@@ -13,7 +13,7 @@ import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tools"))
-from nyl_codegen import encode, load_code, load_inverse  # noqa: E402
+from nyl_codegen import load_code, load_inverse  # noqa: E402
 
 HARD_LEVEL = 3
 NUM_BINS = 8
@@ -143,6 +143,8 @@ def measure(code, snr_db, step, planes, limit, count, seed, batch=100):
     for start in range(0, count, batch):
         size = min(batch, count - start)
         words = code.codewords(size, rng)
+        if not code.clean(words.T.astype(bool)).all():
+            raise RuntimeError("encoded codeword with a nonzero syndrome")
         channel = llr[read_bins(words, snr_db, step, rng)].T
         hard, used = decode(code, channel, limit)
         failures += int((hard.T != words.astype(bool)).any(axis=1).sum())
