@@ -13,6 +13,7 @@ import re
 import subprocess
 import sys
 import threading
+import time
 from pathlib import Path
 
 import nyl_spa
@@ -143,6 +144,7 @@ def main():
     code = nyl_spa.Code(args.cases, CODE)
     say(f"code {CODE}, {PLANES} planes, read level step {STEP_SIGMAS} sigma, LLR scale {LLR_SCALE} per nat, "
         f"offset {OFFSET}, iteration limit {LIMIT}, {CODEWORDS} codewords per point")
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
         fixed = pool.submit(sweep, "fixed-point", lambda snr: fixed_point(args.sim, args.cases, snr))
         floating = pool.submit(sweep, "floating-point", lambda snr: floating_point(code, snr))
@@ -152,6 +154,7 @@ def main():
         print("FAIL fer: a curve does not bracket the target frame error rate")
         return 1
     gap = fixed_db - floating_db
+    print(f"METRIC fer_seconds {time.monotonic() - start:.0f}")
     print(f"METRIC fer_fixed_point_crossing_db {fixed_db:.3f}")
     print(f"METRIC fer_floating_point_crossing_db {floating_db:.3f}")
     print(f"METRIC fer_gap_db {gap:.3f}")
