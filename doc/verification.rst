@@ -253,9 +253,9 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
      - default
    * - ``soft_accept``
      - 20 three-plane codewords of the ``default`` code per seed at an SNR of
-       6.3 dB, just below the model's 10^-2 crossing, with the LLR table of
-       the algorithm specification, section 7.2, and limit 20. Every output,
-       iteration count, final count and status matches the model.
+       6.27 dB, the model's 10^-2 crossing in ``make fer``, with the LLR
+       table of the algorithm specification, section 7.2, and limit 20. Every
+       output, iteration count, final count and status matches the model.
      - Use case 3 (200 codewords with ``make soft-accept``)
      - default
    * - ``fail_fast``

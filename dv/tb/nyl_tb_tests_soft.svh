@@ -12,8 +12,8 @@ localparam real SoftStep = 0.4;
 localparam real SoftScale = 4.0;
 localparam int SoftOffset = 2;
 
-// Cell-voltage SNR of the acceptance runs, just below the fixed-point 10^-2 crossing
-localparam real SoftAcceptSnr = 6.3;
+// Cell-voltage SNR of the acceptance runs, at the fixed-point 10^-2 crossing
+localparam real SoftAcceptSnr = 6.27;
 
 // SNR where a hard read of the code mostly fails and a three-plane read mostly decodes
 function automatic real recovery_snr(string code_name);
