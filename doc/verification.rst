@@ -243,7 +243,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        the LLR table of the algorithm specification, section 7.2, and
        resubmitted. The soft read must end SUCCESS, and both match the model.
      - Use case 3 (the recovery flow)
-     - default
+     - default, reduced
    * - ``low_rate``
      - The ``default`` code in slot 0 and ``low_rate`` in slot 1, 24 jobs
        mixed between them (hard reads at three rates, two- and three-plane
