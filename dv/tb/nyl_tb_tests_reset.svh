@@ -13,24 +13,14 @@ typedef enum int {
   ResetInCodeWrite
 } nyl_reset_point_e;
 
-class nyl_load_progress;
-  bit stop;
-  int written;
-endclass
-
-// Loads a code entry by entry until told to stop
-task automatic load_until_stopped(nyl_env env, int slot, nyl_code code,
-                                  nyl_load_progress progress);
+// The first entries of a code, leaving the slot half written
+task automatic load_part(nyl_env env, int slot, nyl_code code, int entries);
   env.write(reg_code_cfg(slot), env.header_word(code, 1'b0));
   for (int word = 0; word < 4; word++)
     env.write(reg_code_deg(slot, word), env.degree_word(code, word));
   env.write(RegCtAddr, {14'b0, 2'(slot), 16'b0});
-  for (int index = 0; index < code.num_edges() && !progress.stop; index++) begin
-    bit slverr;
-    env.apb.write(RegCtData, {16'b0, 8'(code.edge_shift[index]), 8'(code.edge_column[index])},
-                  slverr);
-    progress.written++;
-  end
+  for (int index = 0; index < entries && index < code.num_edges(); index++)
+    env.write(RegCtData, {16'b0, 8'(code.edge_shift[index]), 8'(code.edge_column[index])});
 endtask
 
 // Every reset value a firmware can read
@@ -136,18 +126,11 @@ task automatic reset_in_traffic(nyl_env env, nyl_reset_point_e point);
     end
     default: begin
       // A code entering a free slot while slot 0 decodes
-      nyl_load_progress progress;
-      int entries;
-      progress = new();
       jobs.push_back(slow_job(env, 30));
       jobs.push_back(env.make_job(0, rate, 20, where));
       env.run_jobs(jobs);
-      entries = 20 + int'(env.random.next() % 200);
-      fork
-        load_until_stopped(env, 1, env.code(env.hazard_code_name()), progress);
-      join_none
-      while (progress.written < entries) @(posedge env.ctrl.clk);
-      progress.stop = 1'b1;
+      wait_frame_done(env, jobs[0].in_frame);
+      load_part(env, 1, env.code(env.hazard_code_name()), 20 + int'(env.random.next() % 200));
     end
   endcase
   note($sformatf("reset asserted during %s", where));
