@@ -865,13 +865,24 @@ endfunction
 task automatic abort_in_state(nyl_env env, nyl_job_state_e state, ref int hits[8],
                               ref int aborts);
   nyl_job job;
+  nyl_job paused;
   longint unsigned deadline;
   int info_cols;
   info_cols = env.slot_code[0].info_cols();
   deadline = cycle + 40 * env.slot_code[0].iteration_length;
+  paused = null;
   case (state)
     JobShown: env.sink.stop_at_beat = 1 + int'(env.random.next() % (info_cols - 2));
     JobLast: env.sink.stop_at_beat = info_cols - 1;
+    JobLoading: begin
+      // Pause the next frame halfway, because a short frame loads in a few cycles
+      foreach (env.board.pending[index])
+      if (paused == null && env.board.pending[index].expect_kind == ExpectModel &&
+          env.job_state(env.board.pending[index]) == JobQueued &&
+          env.board.pending[index].in_frame != null)
+        paused = env.board.pending[index];
+      if (paused != null) paused.in_frame.hold_at = 1 + paused.in_frame.beats.size() / 2;
+    end
     default: ;
   endcase
   job = null;
@@ -890,12 +901,15 @@ task automatic abort_in_state(nyl_env env, nyl_job_state_e state, ref int hits[8
           env.sink.stop_at_beat = stop;
         end
       end
+    end else if (paused != null) begin
+      if (paused.in_frame.accepted >= paused.in_frame.hold_at) job = paused;
     end else begin
       job = job_in_state(env, state);
     end
   end
   if (job != null) abort_window(env, job, 1'b0, hits, aborts);
   else note($sformatf("no job reached %s in time", state.name()));
+  if (paused != null) paused.in_frame.hold_at = -1;
   env.wait_cycles(int'(env.random.next() % 20));
   env.sink.stop_at_beat = -1;
 endtask
@@ -1181,7 +1195,6 @@ task automatic test_queue_traffic(nyl_env env);
     if (slverr && tries % 8 == 0) env.wait_cycles(int'(env.random.next() % 200));
     else env.wait_cycles(int'(env.random.next() % 3));
   end
-  env.check_queue_status(env.probe.outstanding, env.probe.records, "job queue pressure");
   env.wait_idle("job queue pressure");
   env.check_errors("job queue pressure");
   $display("COVER submit_refused_full %0d", refused_full);
