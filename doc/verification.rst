@@ -11,13 +11,16 @@ Nylon-LDPC Top-Level Verification
 1. Testbench
 ============
 
-The top-level testbench ``nyl_tb`` instantiates ``nyl_top`` and reaches it
+The top-level testbench ``nyl_tb`` instantiates ``nyl_top`` and drives it
 only through the ports of the interface specification, section 2. Expected
 results come from the bit-exact reference model ``nyl_model_pkg``, which holds
 the decoder of the algorithm specification, the encoder and the NAND page
-model. Neither the model nor the testbench reads the design. The testbench is
-written in plain SystemVerilog classes on virtual interfaces and is built with
-Verilator, with assertions on and from random initial state.
+model. Besides the ports, the testbench observes only the token and
+completion hand-overs and the bank claim and release of the microarchitecture
+specification, section 3.2, to time the fail-fast bound and to tell the state
+of a job when it is aborted. No expected value is taken from the design. The
+testbench is written in plain SystemVerilog classes on virtual interfaces and
+is built with Verilator, with assertions on and from random initial state.
 
 The files of the testbench are given in the table below. They sit in
 ``dv/tb``.
@@ -26,13 +29,13 @@ The files of the testbench are given in the table below. They sit in
 File                          Contents
 ============================  ===============================================================
 ``nyl_tb.sv``                 Top module, clock, reset window checks, stream assertions,
-                              cover points, watchdog, fault hooks
-``nyl_tb_if.sv``              APB, stream and reset interfaces
+                              cover points, watchdog, fault hooks, hand-over probes
+``nyl_tb_if.sv``              APB, stream, reset and hand-over probe interfaces
 ``nyl_tb_pkg.sv``             APB master, stream source and sink, scoreboard, completion
                               poller, test environment
 ``nyl_tb_tests_decode.svh``   Decode, acceptance, throughput and fail-fast tests
-``nyl_tb_tests_control.svh``  Framing, abort and queue tests
-``nyl_tb_tests_reset.svh``    Reset in mid-traffic
+``nyl_tb_tests_control.svh``  Framing, abort, code write and queue tests
+``nyl_tb_tests_reset.svh``    Reset in mid-traffic, during aborts, full queues and code writes
 ``nyl_tb_tests_faults.svh``   Parity fault injection
 ``nyl_tb.f``                  File list of the testbench and the model
 ``nyl_tb.vlt``                Lint waivers for testbench and model sources
@@ -54,8 +57,14 @@ Stream source          Sends frames with their TID on the first beat. Valid is h
                        A frame can pause before a chosen beat. TID can be random after the
                        first beat and TUSER is always random.
 Stream sink            Ready is always high, random with a programmed probability, held low,
-                       or high for an exact number of beats. It records each frame, the beat
-                       shown in every cycle and the cycle of each TLAST.
+                       high for an exact number of beats, or low once a chosen beat of a
+                       frame is reached. It records each frame, the beat shown in every
+                       cycle, the cycle of each TLAST and, per tag, the beats presented and
+                       the cycles of the first beat and of the full-length TLAST beat shown.
+Hand-over monitor      Records per tag the cycles in which the core takes the token, ``nyl_out``
+                       takes it and the completion record is pushed, counts banks in use from
+                       claims and releases, and keeps the job and completion queue occupancy
+                       from the APB accesses and pushes.
 Completion poller      Reads ``CPL_HEAD0``, and when the valid bit is set reads ``CPL_HEAD1``
                        and pops. It idles a random number of cycles after an empty read, or
                        polls without a pause when a test measures completion times.
@@ -150,6 +159,10 @@ Interrupt              ``irq`` equals the OR of ``IRQ_STATUS & IRQ_ENABLE`` when
                        of ``IRQ_STATUS`` agree, at the checkpoints of a test and at its end.
 Sticky errors          ``ERR_STATUS`` holds exactly the bits a test expects at each checkpoint
                        and at the end.
+Queue occupancy        A submit completed with 16 jobs outstanding is refused. A pop is
+                       refused exactly when the completion queue is empty at the start of
+                       its cycle, so a record pushed in that cycle is kept. A job stops
+                       being outstanding in the cycle its record is pushed.
 Watchdog               The run fails after 200,000 cycles without an input beat, an output
                        beat or a completion, or after 20 million cycles in all.
 Design assertions      The bound checkers of the RTL are compiled in and stop the run on
@@ -208,10 +221,13 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        100 codewords there at full input rate with the output always ready.
        Prints cycles per codeword (first input beat to last completion,
        divided by the count), the steady-state interval between frames and
-       slot use (``PERF_USEFUL`` over ``PERF_BUSY``) as ``METRIC`` lines. A
-       miss of the 2,300-cycle or 85% target is reported and does not fail
-       the test. ``PERF_USEFUL``, ``PERF_POST_WR``, ``PERF_SIGN_WR``,
-       ``PERF_MAG_WR`` and ``PERF_JOBS`` must equal the model's counts.
+       slot use (``PERF_USEFUL`` over ``PERF_BUSY``) as ``METRIC`` lines, and
+       fails when cycles per codeword exceed 2,300 or slot use is under 85%.
+       When an input TLAST beat is taken while a bank is free, the next
+       frame's first beat must be taken in the next cycle, and at least one
+       such frame must occur. ``PERF_USEFUL``, ``PERF_POST_WR``,
+       ``PERF_SIGN_WR``, ``PERF_MAG_WR`` and ``PERF_JOBS`` must equal the
+       model's counts.
      - Use case 2; design review case 7
      - default
    * - ``reduced_smoke``
@@ -236,13 +252,18 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
      - Use case 3 (RTL against model)
      - default, reduced
    * - ``fail_fast``
-     - One job at a time running to LIMIT at limits 1, 3, 6 and 9, then to
-       STALL at windows 1 to 4. The completion must be visible within the
-       code's iteration length times (iterations + 1) plus 300 cycles of the
-       last input beat, the extra iteration covering the initial syndrome
-       walk.
+     - On every code of ``dv/tests/cases`` whose circulant size the build
+       has, one job at a time runs to LIMIT at limits 1, 2, 3, 5 and 20, then
+       to STALL at windows 1 to 4, on codewords the model stops that way.
+       The input runs at full rate, the output is always ready and
+       ``CPL_HEAD0`` is read without a pause. From the cycle the core takes
+       the token to the read that shows the record, at most L x T + 300
+       cycles may pass, where L is the limit (LIMIT) or the iterations run
+       (STALL) and T is the steady-state iteration length in the code's
+       report. A missing report figure, or one that differs from the code
+       file, fails the test.
      - Use case 5; design review case 9
-     - default
+     - default, minimal, reduced
    * - ``framing``
      - A missing frame (INPUT_ERROR in order, tag fenced), the fenced
        resubmit refused until the stale frame is discarded, three missing
@@ -278,10 +299,59 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
      - default, minimal, reduced
    * - ``reset``
      - Reset asserted during a frame load, during decode and during output,
-       then an APB read and an input beat in the first cycle after
-       ``rst_n`` rises. Queues are empty, codes invalid, fences and
+       then an APB read and an input frame started between two cycles
+       before and three cycles after ``rst_n`` rises, so that they meet the
+       reset window and the first cycles after it. Queues are empty, codes invalid, fences and
        registers cleared, the held beat is not taken until a job waits, and
        the block decodes again after the code is reloaded.
+     - Reset requirements; interface specification, section 3
+     - default, reduced
+   * - ``abort_traffic``
+     - Up to 16 jobs outstanding in a stream with random gaps and
+       backpressure, a quarter of them running to limit 8. Aborts by tag are
+       aimed at a job in each state (QUEUED, LOADING with its frame paused
+       halfway, READY, DECODING, a beat held by backpressure, the TLAST beat
+       held, and the TLAST beat taken with the record held by a full
+       completion queue), plus random aborts and two abort-alls. The state of every job is taken before the
+       ``ABORT`` write and one edge after it, and the outcome of either
+       state is allowed: ABORTED with no frame, or an early close with at
+       least the beats presented before and at most those presented after,
+       before the TLAST beat is presented, and the decode status with its
+       full frame and ``LATE_ABORT`` after it. ``LATE_ABORT`` and
+       ``ABORT_MISS`` must be set where the state was certain. Each state
+       must be hit with certainty at least once. The tags fenced by the
+       aborts are submitted again once their frames are discarded, and new
+       jobs decode.
+     - Use case 5; interface specification, section 6.4
+     - default, minimal, reduced
+   * - ``code_writes``
+     - Slots 1 to 3 are rewritten while slot 0 decodes, with the decode seen
+       in progress. Every write to slot 0 while a job uses it (header with
+       and without the valid bit, degrees, six table entries) is refused
+       with ``CODE_LOCKED``, and ``CT_ADDR``, the header and the degrees read
+       back unchanged. Jobs on all four slots then match the model. Header
+       writes to slot 1 are issued back to back while its only job
+       completes: each is refused while the job is outstanding and accepted
+       from two cycles after its record is pushed.
+     - Interface specification, sections 4.6 and 6.5
+     - default, minimal, reduced
+   * - ``queue_traffic``
+     - Submits back to back against a stream until 40 jobs (80 in the
+       reduced build) are accepted. Each refused submit must have found 16
+       jobs outstanding, and at least one must. The poller then stops until
+       the completion queue is full, and for eight iteration lengths no
+       record is pushed and at most one frame runs ahead of the records.
+       Last, pops are issued back to back while eight jobs complete. A
+       refused pop sets ``POP_EMPTY``, an accepted pop removes the oldest
+       record, and the frame of each job is checked against the model.
+     - Interface specification, sections 4.2, 4.3 and 6.5
+     - default, minimal, reduced
+   * - ``reset_control``
+     - Reset asserted after an abort of a decoding job and an abort-all,
+       with 16 jobs outstanding and a seventeenth refused, with the
+       completion queue full and jobs held behind it, and while a code is
+       written into a free slot during a decode. Each case then makes the
+       checks of the ``reset`` test.
      - Reset requirements; interface specification, section 3
      - default, reduced
    * - ``parity``
