@@ -190,6 +190,119 @@ module nyl_sched_checker
   logic unused_fields;
   assign unused_fields = ^{term_verdict.seq, prev_q.column, prev_q.shift, prev_q.first};
 
+  // ===========================================================================
+  // Reads against retired writes
+  // ===========================================================================
+
+  // Each issued operation waits in this queue until its write slot retires,
+  // in order, and a flush drops the rest. The retire inputs of nyl_sched are
+  // read by upward names, so this section needs no new ports. The proof in
+  // dv/formal tracks one column with a timing model of nyl_cnu instead.
+  typedef struct packed {
+    logic [ColW-1:0] column;
+    logic [SeqW-1:0] seq;
+    logic            void_op;
+  } track_op_t;
+
+  localparam int unsigned TrackCountW = $clog2(QFifoDepth + 1) + 1;
+  localparam int unsigned TrackStopW = 10;
+
+  track_op_t                  track_ops_q     [$];
+  logic                       track_retire_valid;
+  logic      [      ColW-1:0] track_retire_column;
+  logic                       track_raw_conflict;
+  logic                       track_retire_match;
+  logic      [TrackCountW-1:0] track_issued_q;
+  logic      [           2:0] track_open_q;
+  logic                       track_stopping_q;
+  logic      [ TrackStopW-1:0] track_stop_cycles_q;
+  logic      [ TrackStopW-1:0] track_stop_bound;
+
+  // A stop drains the widest layer's writes and the pipeline in MaxDeg + 10
+  // cycles, then flushes and hands over
+  assign track_stop_bound    = TrackStopW'(MaxDeg + 10);
+  assign track_retire_valid  = nyl_sched.cnu_sched_retire_valid;
+  assign track_retire_column = nyl_sched.cnu_sched_retire_column;
+
+  // A read may not issue while a write of another layer visit to its column
+  // is outstanding, counting the write that retires in the same cycle
+  always_comb begin
+    track_raw_conflict = 1'b0;
+    foreach (track_ops_q[index]) begin
+      if (!track_ops_q[index].void_op && track_ops_q[index].column == op.column &&
+          track_ops_q[index].seq != op.seq) begin
+        track_raw_conflict = 1'b1;
+      end
+    end
+    track_retire_match = track_ops_q.size() != 0 && track_ops_q[0].column == track_retire_column;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_ops_q.delete();
+    end else if (sched_cnu_flush) begin
+      track_ops_q.delete();
+    end else begin
+      if (track_retire_valid && track_ops_q.size() != 0) begin
+        void'(track_ops_q.pop_front());
+      end
+      if (op_valid) begin
+        track_ops_q.push_back('{column: op.column, seq: op.seq, void_op: op.void_op});
+      end
+    end
+  end
+
+  a_track_raw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && !op.void_op |-> !track_raw_conflict);
+
+  a_track_retire_order :
+  assert property (@(posedge clk) disable iff (!rst_n) track_retire_valid |-> track_retire_match);
+
+  // ===========================================================================
+  // Credits, open layers and stop
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_issued_q      <= '0;
+      track_open_q        <= '0;
+      track_stopping_q    <= 1'b0;
+      track_stop_cycles_q <= '0;
+    end else begin
+      if (sched_cnu_flush) begin
+        track_issued_q <= '0;
+        track_open_q   <= '0;
+      end else begin
+        track_issued_q <= track_issued_q + TrackCountW'(op_valid) - TrackCountW'(cnu_sched_pop);
+        track_open_q   <= track_open_q + 3'(op_valid && op.first) - 3'(cnu_sched_layer_popped);
+      end
+      if (stop_now && state_q == StateRun) begin
+        track_stopping_q    <= 1'b1;
+        track_stop_cycles_q <= '0;
+      end else if (core_out_tok_valid) begin
+        track_stopping_q <= 1'b0;
+      end else if (track_stopping_q && track_stop_cycles_q != '1) begin
+        track_stop_cycles_q <= track_stop_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  a_track_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid |-> track_issued_q < TrackCountW'(QFifoDepth));
+
+  a_track_open_layers :
+  assert property (@(posedge clk) disable iff (!rst_n) track_open_q <= 3'd2);
+
+  a_track_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_stopping_q |-> track_stop_cycles_q <= track_stop_bound);
+
+  a_track_handover_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_out_tok_valid |-> track_ops_q.size() == 0 && track_issued_q == '0 && cnu_sched_quiet);
+
 endmodule
 
 bind nyl_sched nyl_sched_checker u_nyl_sched_checker (

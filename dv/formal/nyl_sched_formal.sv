@@ -17,7 +17,7 @@ module nyl_sched_formal
     parameter int unsigned MaxLayers  = 4,
     parameter int unsigned MaxDegree  = 4,
     parameter int unsigned NumColumns = 4,
-    parameter int unsigned StopBound  = 20,
+    parameter int unsigned StopBound  = MaxDegree + 10,
     parameter bit          StopProof  = 1'b0
 ) (
     input logic                           clk,
@@ -473,6 +473,9 @@ module nyl_sched_formal
                  u_sched.fetch_position_q < u_sched.fetch_degree_q))
 
       `NYL_CHECK(h_flush, u_sched.state_q != 3'd3 || quiet)
+
+      `NYL_CHECK(h_stopping, (u_sched.state_q inside {3'd2, 3'd3}) == (stopping_q &&
+                 u_sched.state_q != 3'd4) && (!stopping_q || u_sched.state_q != 3'd0))
 
       `NYL_CHECK(h_no_issue_stopped, u_sched.state_q == 3'd1 || !u_sched.issue_ready_q)
 
