@@ -218,9 +218,9 @@ module nyl_sched_checker
   logic      [ TrackStopW-1:0] track_stop_cycles_q;
   logic      [ TrackStopW-1:0] track_stop_bound;
 
-  // A stop drains the widest layer's writes and the pipeline in MaxDeg + 10
-  // cycles, then flushes and hands over
-  assign track_stop_bound    = TrackStopW'(MaxDeg + 10);
+  // A stop waits for the read stages, the pops of a whole layer and the write
+  // stages, then flushes and hands over, in at most MaxDeg + 14 cycles
+  assign track_stop_bound    = TrackStopW'(MaxDeg + 14);
   assign track_retire_valid  = nyl_sched.cnu_sched_retire_valid;
   assign track_retire_column = nyl_sched.cnu_sched_retire_column;
 
@@ -252,9 +252,37 @@ module nyl_sched_checker
     end
   end
 
+  // The interface specification lets a table that repeats a column in a row
+  // decode wrongly, so a job whose table does so is not checked here
+  logic [MaxCols-1:0] track_layer_columns_q;
+  logic               track_repeat;
+  logic               track_repeat_job_q;
+
+  assign track_repeat = op_valid && !op.void_op && !op.first &&
+      column_bit(track_layer_columns_q, op.column);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_layer_columns_q <= '0;
+      track_repeat_job_q    <= 1'b0;
+    end else begin
+      if (op_valid && !op.void_op && op.column < ColW'(MaxCols)) begin
+        track_layer_columns_q <= (op.first ? '0 : track_layer_columns_q) |
+            (MaxCols'(1) << op.column);
+      end else if (op_valid && op.first) begin
+        track_layer_columns_q <= '0;
+      end
+      if (sched_term_start) begin
+        track_repeat_job_q <= 1'b0;
+      end else if (track_repeat) begin
+        track_repeat_job_q <= 1'b1;
+      end
+    end
+  end
+
   a_track_raw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && !op.void_op |-> !track_raw_conflict);
+      op_valid && !op.void_op && !track_repeat && !track_repeat_job_q |-> !track_raw_conflict);
 
   a_track_retire_order :
   assert property (@(posedge clk) disable iff (!rst_n) track_retire_valid |-> track_retire_match);
