@@ -10,13 +10,13 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-# Verilator reports statement blocks, case arms and the then-arms of else-if
-# chains as line points, and the arms of if-else and ?: as branch points.
-# Every line point counts as a line. Branch points, case arms and else-if arms
+# Verilator reports most if-else and ?: arms as branch points, and statement
+# blocks, case arms and the arms of else-if chains as line points. Every line
+# point counts as a line. Branch points and the line points of decision arms
 # count as branches.
 LINE_TYPES = ("line",)
 BRANCH_TYPES = ("branch",)
-BRANCH_ARMS = ("case", "elsif")
+BRANCH_ARMS = ("if", "else", "elsif", "case")
 COVER_TYPES = ("user", "covergroup")
 KINDS = ("line", "branch", "both", "function")
 PROCESS = re.compile(r"^\s*(always\w*|assign)\b")
