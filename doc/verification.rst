@@ -393,3 +393,198 @@ Plusarg                 Meaning
 The long list repeats the acceptance, soft-input and early-decision tests on
 more seeds, so it decodes over 1,000 hard codewords and 200 soft pages.
 Measured figures are reported in the README.
+
+6. Coverage
+===========
+
+Code coverage of the RTL is measured with Verilator's line and branch points
+(``--coverage-line``), and the cover points of the testbench are counted with
+``--coverage-user``. ``make coverage`` builds the three top-level
+configurations and the ``nyl_cnu`` and ``nyl_sched`` unit testbenches with
+this instrumentation in ``build/coverage``, runs every line of
+``dv/tests/ci.list`` and the unit tests with their usual seeds, merges the
+data files with ``verilator_coverage`` and reports the figures per RTL file.
+The rules are kept in ``dv/coverage``.
+
+6.1 Points counted
+------------------
+
+Every file in ``rtl`` is counted except the bound checkers
+(``*_checker.sv``). The points of the checkers, the testbenches and the model
+are switched off at build time by ``dv/coverage/nyl_cover.vlt``. A point is
+named by its file, line, column and kind, and it is hit when any instance in
+any build or run hit it, so a branch that depends on a build option is
+covered by the build that has the option.
+
+Verilator reports each point with a type and a comment. The figures they count
+in are given in the table below. Verilator reports the arms of case
+statements and of else-if chains as line points, and such an arm is both a
+block of statements and a decision outcome, so it counts in both figures.
+
+==============  ======================================  ===============
+Verilator type  Comment                                 Counted as
+==============  ======================================  ===============
+``line``        ``block``                               Line
+``line``        ``case``, ``if``, ``elsif``, ``else``   Line and branch
+``branch``      ``if``, ``else``                        Branch
+``branch``      ``cond_then``, ``cond_else``            Branch
+==============  ======================================  ===============
+
+Verilator 5.052 never counts an ``if`` arm whose only statement is a
+``return``. Such arms in ``nyl_cnu_read``, ``nyl_cnu_write`` and
+``nyl_sched`` are taken, as the counts of their enclosing blocks and of
+their ``else`` arms show, but they stay in the figures as not hit.
+
+The target is at least 90 % of the line points and 90 % of the branch points
+of all counted files together. ``make coverage`` fails below either figure,
+when a run or unit test fails or leaves no data file, when a data line cannot
+be parsed, when a file with processes has no points, when an exclusion does
+not name exactly one source line, and when a cover point of the testbench is
+not hit. A run listed as known in ``dv/tests/ci.list`` is left out, because
+the data of a failing run is not counted, and the report names it.
+
+6.2 Exclusions
+--------------
+
+Every point left out of the figures is listed with its reason in
+``dv/coverage/exclusions``. A line names the file, the kind (``line``,
+``branch``, ``both`` or ``function``), a text that occurs on exactly one line
+of the file, and the reason. A function exclusion covers every point from
+that line to its ``endfunction``. A point is excluded only when no stimulus
+can reach it in the simulated builds, never because it is hard to reach. The
+exclusions are given in the table below.
+
+====================  ======================================  ==================================================
+File                  Points                                  Reason
+====================  ======================================  ==================================================
+``nyl_crc32.sv``      Functions ``step``, ``powers`` and      They set localparams only, and Verilator evaluates
+                      ``data_power``                          them while it elaborates
+``nyl_ingest.sv``     Default arm of the job state            Every encoding of the two-bit state has its own arm
+``nyl_out.sv``        Default arm of the output phase         Every encoding of the two-bit state has its own arm
+``nyl_popcount.sv``   Zero leaf of the final adder tree       The tree has no padding leaf for a power-of-two
+                                                              ``Lanes``
+``nyl_ram_1p.sv``     Granule write enable                    The only one-port instance, the magnitude memory,
+                                                              writes whole words
+``nyl_sched.sv``      Degree of a layer at or above 20        ``CODE_CFG`` refuses more than 20 rows, and the
+                                                              next layer is fetched only below the last one
+====================  ======================================  ==================================================
+
+6.3 Test plan cover points
+--------------------------
+
+The cover points of the test plan are in ``nyl_tb_cover``
+(``dv/tb/nyl_tb_cover.sv``), which ``nyl_tb`` instantiates. It observes the
+ports of ``nyl_top`` and the unit interfaces of the microarchitecture
+specification, sections 3.2 and 4.4, and never drives them. Its counts are
+read from the coverage data files, because ``get_coverage()`` returns zero
+under Verilator. Every point must be hit, together with the cover properties
+of section 4. The points are given in the table below.
+
+=========================  ====================================================  =================================================
+Cover point                Bins                                                  Event
+=========================  ====================================================  =================================================
+``status_cg``              Each status code of section 7 of the interface        Completion handshake
+                           specification
+``stop_cg``                Convergence, abort and parity stop at the first, a    Stop verdict of ``nyl_term``, with the layer
+                           middle and the last layer of an iteration. Limit and  taken from the check report of the same visit
+                           stall at the last layer only, because they are
+                           decided at the end of an iteration
+``abort_cg``               QUEUED, LOADING, READY, DECODING, OUTPUT before its   Abort flag rising, judged by the job's state at
+                           first beat, OUTPUT streaming, OUTPUT with a beat      the abort write. DONE is an abort of a tag that
+                           held by backpressure, TLAST beat held, TLAST taken    completed and was not submitted again
+                           with the record held by a full completion queue,
+                           DONE
+``parity_cg``              Posterior bank and copy B while loading. Posterior    Token or record that first carries
+                           bank, sign, magnitude, Q FIFO and copy A while        PARITY_ERROR, at the unit that set it
+                           decoding. Posterior bank during output
+``code_write_cg``          Code slots 0 to 3                                     Code table write to a slot while the core
+                                                                                 decodes a job of another slot
+``job_queue_full_c``       16 jobs outstanding                                   Submits accepted less completions pushed
+``submit_refused_full_c``  Submit refused with 16 jobs outstanding               ``SUBMIT`` write completed with ``pslverr``
+``cpl_queue_full_c``       16 records waiting                                    Completions pushed less pops accepted
+``cpl_held_c``             A completion held by a full completion queue          Completion handshake valid and not ready
+``input_cg``               One, two and three planes, clean on arrival,          Loaded token taken by the core
+                           all-zero LLR table
+``saturated_load_c``       A posterior loaded at +127 or -127                    Bank write of ``nyl_ingest``
+``saturated_decode_c``     A posterior written back at +127 or -127 on a job     Bank write of the core
+                           whose LLR table holds +127 or -128
+``freeze_c``,              A bit frozen, a frozen bit released, and a released   Bank writes of the core, against a copy of the
+``release_c``,             bit frozen again in the same codeword                 frozen bits of the codeword (early-decision
+``refreeze_c``                                                                   builds)
+=========================  ====================================================  =================================================
+
+6.4 Running
+-----------
+
+The coverage targets are given in the table below. They build into
+``build/coverage``, which holds one data file per run, the merged file
+``merged.dat``, the annotated sources in ``annotated`` and the report
+``report.txt``.
+
+==========================  ====================================================================
+Target                      Action
+==========================  ====================================================================
+``make coverage``           Build, run the CI list and the unit tests, merge, report and check
+``make coverage-build``     Build the three top-level configurations with coverage
+``make coverage-runs``      Run the CI list on the coverage builds
+``make coverage-unit``      Build and run the unit tests with coverage
+==========================  ====================================================================
+
+The report lists the line and branch figures of every counted file, every
+point not hit with its source line, and the count of every cover point.
+
+6.5 Results
+-----------
+
+The figures below were measured over the 30 runs of ``dv/tests/ci.list`` and
+the unit tests, with no run left out. Both figures are above the 90 %
+target. The points not hit are the ``return`` arms described in 6.1, the
+fault hook arm that flips a parity bit rather than a data bit (in both RAM
+wrappers), the iteration counter of ``nyl_sched`` held at 255, and the
+ABORTED status that ``nyl_out`` gives a decoded job whose abort flag is set
+while its token waits for the previous frame to finish streaming.
+
+======================  ==========  =======  ==========  =======  ========
+File                    Lines       %        Branches    %        Excluded
+======================  ==========  =======  ==========  =======  ========
+``nyl_banks.sv``        35/35       100.0    33/33       100.0    0
+``nyl_cnu.sv``          36/36       100.0    77/77       100.0    0
+``nyl_cnu_read.sv``     15/16       93.8     32/34       94.1     0
+``nyl_cnu_write.sv``    13/14       92.9     19/21       90.5     0
+``nyl_code_table.sv``   1/1         100.0    0/0         100.0    0
+``nyl_core.sv``         1/1         100.0    0/0         100.0    0
+``nyl_crc32.sv``        14/14       100.0    9/9         100.0    9
+``nyl_edec.sv``         4/4         100.0    5/5         100.0    0
+``nyl_ingest.sv``       45/45       100.0    90/90       100.0    1
+``nyl_ingest_walk.sv``  29/29       100.0    61/61       100.0    0
+``nyl_jobq.sv``         81/81       100.0    107/107     100.0    0
+``nyl_jobq_queue.sv``   17/17       100.0    43/43       100.0    0
+``nyl_out.sv``          53/53       100.0    97/98       99.0     1
+``nyl_popcount.sv``     18/18       100.0    10/10       100.0    2
+``nyl_ram_1p.sv``       5/6         83.3     5/6         83.3     2
+``nyl_ram_1r1w.sv``     5/6         83.3     7/8         87.5     0
+``nyl_ram_parity.sv``   2/2         100.0    0/0         100.0    0
+``nyl_rst_sync.sv``     1/1         100.0    2/2         100.0    0
+``nyl_sched.sv``        48/48       100.0    90/95       94.7     2
+``nyl_shift.sv``        7/7         100.0    11/11       100.0    0
+``nyl_term.sv``         40/40       100.0    70/70       100.0    0
+Total                   470/474     99.2     768/780     98.5     17
+======================  ==========  =======  ==========  =======  ========
+
+Six cover points were not hit by that list. They are given in the table
+below with the test expected to reach them. ``abort_traffic`` and
+``code_writes`` are on their way into the list.
+
+================================  ==========================================================
+Cover point                       Expected from
+================================  ==========================================================
+``abort_cg`` output, no beat      ``abort_traffic`` (abort between the core's token
+                                  hand-over and the first beat)
+``abort_cg`` output, streaming    ``abort_traffic`` (abort while beats are taken)
+``code_write_cg`` slots 0 and 3   ``code_writes``
+``parity_cg`` load, posterior     None yet. It needs a bank fault between a column's load
+                                  and the initial syndrome walk, added to ``parity``
+``output_back_to_back_c``         None. ``nyl_out`` passes through its complete and idle
+                                  phases after a TLAST beat, so the next frame cannot start
+                                  in the following cycle
+================================  ==========================================================
