@@ -572,8 +572,7 @@ Total                   470/474     99.2     768/780     98.5     17
 ======================  ==========  =======  ==========  =======  ========
 
 Six cover points were not hit by that list. They are given in the table
-below with the test expected to reach them. ``abort_traffic`` and
-``code_writes`` are on their way into the list.
+below with the test expected to reach them.
 
 ================================  ==========================================================
 Cover point                       Expected from
