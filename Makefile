@@ -78,6 +78,7 @@ include dv/sim.mk
 include dv/model/model.mk
 include dv/measure/measure.mk
 include syn/synth.mk
+include dv/mutants/mutants.mk
 
 .PHONY: test-unit test-unit-cnu test-unit-sched
 

@@ -1,0 +1,14 @@
+# =============================================================================
+# mutants.mk
+# One-line RTL faults run against copies of the RTL
+# =============================================================================
+
+MUTANT_JOBS    ?= $(shell nproc)
+MUTANT_TIMEOUT ?= 900
+
+.PHONY: mutants
+
+# Every mutant gets its own rtl/ copy and build under build/mutants
+mutants: check-tools
+	$(PYTHON) $(ROOT)/dv/mutants/run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --work $(BUILD)/mutants
