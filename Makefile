@@ -89,6 +89,7 @@ include dv/measure/measure.mk
 include syn/synth.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
 
 .PHONY: test-unit test-unit-cnu test-unit-sched
 
