@@ -18,15 +18,19 @@ HERE := $(ROOT)/dv/unit/cnu
 CONFIGS  := 32_1 32_0 64_1
 LONG     := 256_1 256_0
 
+# The memories are the macro tiles of synthesis with their simulation models,
+# so the fault flips of the testbench land in the tiles
+MACROS := $(wildcard $(ROOT)/dv/macros/*.sv)
+
 SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_ram_parity.sv $(RTL)/nyl_ram_1r1w.sv $(RTL)/nyl_ram_1p.sv $(RTL)/nyl_shift.sv \
            $(RTL)/nyl_popcount.sv $(RTL)/nyl_cnu_read.sv $(RTL)/nyl_edec.sv \
            $(RTL)/nyl_cnu_write.sv $(RTL)/nyl_cnu.sv $(RTL)/nyl_cnu_checker.sv \
-           $(RTL)/nyl_edec_checker.sv \
+           $(RTL)/nyl_edec_checker.sv $(RTL)/nyl_ram_1r1w_checker.sv $(MACROS) \
            $(HERE)/nyl_cnu_tb_pkg.sv $(HERE)/nyl_cnu_tb.sv
 
 # Testbench warnings are waived in nyl_cnu_tb.vlt, so RTL warnings stay fatal
 VFLAGS := --binary --timing --assert -j 0 -Wall --top-module nyl_cnu_tb \
-          --x-assign unique --x-initial unique $(HERE)/nyl_cnu_tb.vlt
+          --x-assign unique --x-initial unique +define+NYL_ASAP7_MACROS $(HERE)/nyl_cnu_tb.vlt
 
 .PHONY: test test-long build clean
 

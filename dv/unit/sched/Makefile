@@ -22,10 +22,13 @@ SCHED_SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_popcount.sv $(RTL)/nyl_sched.sv $(
                  $(RTL)/nyl_sched_checker.sv $(RTL)/nyl_term_checker.sv \
                  $(HERE)/nyl_sched_tb_pkg.sv $(HERE)/nyl_sched_tb_cnu.sv $(HERE)/nyl_sched_tb.sv
 
-# The core with its own check node unit, other modules found by name
+# The core with its own check node unit, other modules found by name. Its
+# memories are the flop arrays, because the top-level builds of the same core
+# already run the macro models.
 CORE_SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_core.sv \
                 $(RTL)/nyl_sched_checker.sv $(RTL)/nyl_term_checker.sv \
                 $(RTL)/nyl_core_checker.sv $(RTL)/nyl_cnu_checker.sv \
+                $(RTL)/nyl_ram_1r1w_checker.sv \
                 $(HERE)/nyl_sched_tb_pkg.sv $(HERE)/nyl_sched_tb.sv
 
 VFLAGS := --binary --timing --assert -j 0 --top-module nyl_sched_tb \

@@ -68,7 +68,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make test` | Model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list` |
 | `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
