@@ -431,10 +431,11 @@ degrees 4 to 40, at most 800 circulants), has no 4-cycle (girth at least 6),
 has an invertible parity part with A * A^-1 = I, encodes random messages to
 zero syndrome, and has the iteration length of the scheduler timing model.
 
-The targets in the table below measure the figures of the requirements on
-the reference model and run outside CI. Each prints its figures as
-``METRIC`` lines and exits nonzero when a figure misses its target, when a
-run cannot complete, or when a curve does not reach its operating point.
+The targets in the table below check the codes and measure the soft-read
+and early-decision figures of the requirements. They run outside CI. Each
+prints its figures as ``METRIC`` lines and exits nonzero when a figure misses
+its target, when a run cannot complete, or when a curve does not reach its
+operating point.
 
 =====================  ==========================================================  ====================================
 Target                 Measurement                                                 Fails when
