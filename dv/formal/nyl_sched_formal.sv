@@ -17,7 +17,7 @@ module nyl_sched_formal
     parameter int unsigned MaxLayers  = 4,
     parameter int unsigned MaxDegree  = 4,
     parameter int unsigned NumColumns = 4,
-    parameter int unsigned StopBound  = MaxDegree + 10,
+    parameter int unsigned StopBound  = MaxDegree + 14,
     parameter bit          StopProof  = 1'b0
 ) (
     input logic                           clk,
