@@ -393,3 +393,159 @@ Plusarg                 Meaning
 The long list repeats the acceptance, soft-input and early-decision tests on
 more seeds, so it decodes over 1,000 hard codewords and 200 soft pages.
 Measured figures are reported in the README.
+
+6. Formal proofs
+================
+
+Four units are proven with SymbiYosys at small sizes, for the rules that
+simulation reaches least easily. Each harness in ``dv/formal`` instantiates
+one unit with free inputs, constrains its neighbours only by the contract
+that their checkers assert in simulation, and tracks one arbitrary job, bank
+word, column or frame with shadow logic that reads the unit's ports. Yosys
+reads the harness with ``read_slang``, so the proof properties are immediate
+assertions. Every property is also written as a concurrent assertion, on the
+same shadow logic, in a section named by its subject at the end of the
+unit's bound checker, and so runs in every simulation. A proof that fails,
+ends undecided or cannot run fails ``make formal``.
+
+6.1 Proofs
+----------
+
+The proofs are given in the table below. Runtimes are wall times of one
+``make -j8 formal`` run, with the proofs running alongside each other on a
+shared 8-core machine whose load average was about 45.
+
+======================  ==============================  =============  ======================  =========
+Target                  Unit and size                   Engine         Result                  Runtime
+======================  ==============================  =============  ======================  =========
+``formal-jobq``         ``nyl_jobq``, 16 slots, one     smtbmc, yices  k-induction, depth 4    166 s
+                        tracked tag
+``formal-banks``        ``nyl_banks``, one lane, one    smtbmc, yices  k-induction, depth 2    7 s
+                        tracked column
+``formal-sched``        ``nyl_sched`` with a timing     smtbmc, yices  k-induction, depth 6    179 s
+                        model of ``nyl_cnu``, up to 4
+                        layers of up to 4 entries over
+                        4 columns, one tracked column
+``formal-sched_small``  As above, up to 2 layers of up  smtbmc, yices  k-induction, depth 6    80 s
+                        to 2 entries over 2 columns
+``formal-sched_stop``   Stop bound at the size of       smtbmc, yices  k-induction, depth 18   160 s
+                        ``formal-sched_small``
+``formal-out``          ``nyl_out``, 32 lanes, codes    abc pdr        Proven (PDR)            94 s
+                        of up to 3 information columns
+======================  ==============================  =============  ======================  =========
+
+The unit sizes are fixed by the package where the unit allows no other.
+``nyl_jobq`` keeps its 16 slots and 256 tags, and ``nyl_banks`` its 152
+words per bank. The scheduler proof reads free columns and shifts on every
+table read, so it covers every code table of that shape in which the
+columns of a layer are distinct.
+
+6.2 Properties
+--------------
+
+The properties and the checker assertions that carry them in simulation are
+given in the table below.
+
+=========================  ==============================  ============================================================
+Property                   Checker assertion               Rule
+=========================  ==============================  ============================================================
+``p_complete_in_order``    ``a_track_complete_in_order``   A completion is the tracked job's exactly when every job
+                                                           submitted before it has completed
+``p_complete_once``        ``a_track_complete_once``       The tracked tag completes only while its job is outstanding
+``p_take_in_order``        ``a_track_take_in_order``       Jobs go to ``nyl_ingest`` in submission order
+``p_take_once``            ``a_track_take_once``           The tracked job is handed on once
+``p_take_offered``         ``a_track_take_offered``        A job not yet handed on keeps the job port valid
+``p_record_at_head``       ``a_track_record_at_head``      The tracked record is at ``CPL_HEAD0`` once the records
+                                                           ahead of it are popped
+``p_one_owner``            ``a_track_one_owner``           Each bank has at most one owner, the one named by the
+                                                           hand-over events
+``p_write_owner``          ``a_track_write_owner``         A bank is written exactly when its owner writes it
+``p_write_*_port``         ``a_track_write_port``          The write carries the owner's address, mask and data
+``p_read_owner``,          ``a_track_read_owner``,         A bank is read exactly when its owner reads it, at the
+``p_read_port``            ``a_track_read_port``           owner's address
+``p_*_return``,            ``a_track_*_data``              A read returns the word its owners last wrote, also when
+``p_*_data``                                               the bank is handed on in the cycle of the read
+``p_raw``                  ``a_track_raw``                 No read issues while a write of another layer visit to its
+                                                           column has not retired, counting a write that retires in
+                                                           the same cycle
+``p_credit``               ``a_track_credit``              Fewer than ``QFifoDepth`` operations are issued and not
+                                                           popped when one issues
+``p_open_layers``          ``a_track_open_layers``         At most two layers are issued and not fully popped
+``p_stop_bound``           ``a_track_stop_bound``          The token is offered to ``nyl_out`` within the stop bound
+                                                           of a stop verdict
+``p_handover_drained``     ``a_track_handover_drained``    At the hand-over every read has retired and no operation
+                                                           is left in the pipeline
+``p_open_holds``           ``a_track_open_holds``          A started frame is not followed by its record or a new
+                                                           token before its TLAST beat is taken
+``p_one_last``             ``a_track_one_last``            No beat follows the TLAST beat until the next token
+``p_frame_ends``           ``a_track_frame_ends``          A streamed frame ends within its beats plus five ready
+                                                           cycles of its token
+``p_beat_held``            ``a_stream_stable``             A beat shown while TREADY is low stays until taken
+``p_pass_on_last``         ``a_user_on_last``              The pass flag is set only on the TLAST beat
+``p_pass_success``         ``a_success_passed``            The record is SUCCESS exactly when the frame ended with the
+                                                           pass flag set
+=========================  ==============================  ============================================================
+
+The scheduler harness holds further invariants (``h_*``) that make the
+induction go through. They relate the scoreboard, the own bits, the prefetch
+queue and the walk counters to the timing model and are proven with the
+properties. The stop-bound proof assumes all of them, together with the
+other scheduler properties, so it is sound only with ``formal-sched_small``
+passing at the same size. Its bound is ``MaxDegree`` + 14 cycles from the
+stop verdict to the token offer (16 cycles at the proof's size). The same
+proof at the size of ``formal-sched``, with depth 24 and an 18-cycle bound,
+also passes but takes about 8 minutes, so it is not part of ``make formal``.
+The simulation form applies ``MaxDeg`` + 14 cycles to every code.
+
+6.3 Contracts and limits
+------------------------
+
+The assumptions of each harness are given in the table below. Each is
+asserted in simulation by the checker of the unit on the other side.
+
+=========  ===============================================================================
+Proof      Assumption
+=========  ===============================================================================
+jobq       ``nyl_out`` offers a completion only for the head slot after its job was taken,
+           with that job's tag
+banks      A bank is claimed only when free, its token comes from ``nyl_ingest`` only while
+           it loads, from the core only while it decodes, and it is released only from
+           output
+sched      Tokens are held until taken. The code has 1 to 4 layers of 1 to 4 entries with
+           distinct columns in a layer. The timing model pops a finished layer one entry per
+           cycle from the cycle after its last read stage, commits five cycles after a pop
+           and reports the flip of a layer's last entry two cycles before its verdict. A
+           parity error in copy A forces the next verdict to stop.
+out        Tokens are held until taken, carry no CRC_FAIL, carry an error status when not
+           loaded, and name a code of 1 to 3 information columns
+=========  ===============================================================================
+
+The following are not covered by the proofs:
+
+* ``nyl_jobq`` completions are safety properties. A job completes only when
+  ``nyl_out`` offers its record, so completion itself rests on the
+  ``nyl_out`` and scheduler proofs and on simulation.
+* The scheduler proof excludes parity errors in code table copy A and their
+  void operations, which the ``parity`` test covers in simulation with the
+  same checker assertions. The stop bound is proven for the timing model of
+  ``nyl_cnu`` with degrees of at most 2, and is checked against the real
+  unit in simulation.
+* ``a_track_raw`` skips a job whose table repeats a column in a row. The
+  interface specification, section 4.6, allows such a table to decode
+  wrongly, and the scheduler proof found that it can break the read-after-
+  write rule (a write of the repeated column retires early and clears the
+  scoreboard bit while the second write is outstanding).
+* The frame bound is proven for codes of up to 3 information columns and is
+  checked in simulation for every code at the frame's beats plus five ready
+  cycles.
+* The simulation form of the bank data rule compares lane 0 and the
+  posterior only. The proof covers the frozen bit of a one-lane build.
+
+6.4 Running
+-----------
+
+``make formal`` runs every proof, and ``make formal-<proof>`` runs one (for
+example ``make formal-sched``). Each proof runs in
+``build/formal/<proof>`` and logs to ``build/formal/<proof>.log``. A proof
+passes only when ``sby`` exits cleanly and reports PASS. ``make -j8 formal``
+took 182 s of wall time on the shared machine.

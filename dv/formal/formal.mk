@@ -23,7 +23,7 @@ check-formal-tools:
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: check-formal-tools
 	mkdir -p $(FORMAL_DIR)
 	rm -rf $(FORMAL_DIR)/$*
-	cd $(ROOT) && { timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* dv/formal/nyl_$*.sby \
+	@cd $(ROOT) && { timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* dv/formal/nyl_$*.sby \
 	  > $(FORMAL_DIR)/$*.log 2>&1 && status=0 || status=$$?; \
 	  grep -E "summary: (engine|successful|Elapsed clock)|DONE" $(FORMAL_DIR)/$*.log \
 	    | sed -e "s/^SBY [0-9:]* //"; \

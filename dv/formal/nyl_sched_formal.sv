@@ -288,13 +288,12 @@ module nyl_sched_formal
 
       `NYL_CHECK(p_open_layers, open_layers_q <= 3'd2)
 
-
       // The model's Q FIFO holds at most two layers
       `NYL_CHECK(p_model_fifo, fifo_count <= 5'(2 * MaxDegree))
 
       // The hand-over finds every read retired and the pipeline empty
-      `NYL_CHECK(p_handover_drained, !core_out_tok_valid || (pending_q == '0 && issued_q == '0 && quiet &&
-                                        fifo_count == '0))
+      `NYL_CHECK(p_handover_drained, !core_out_tok_valid ||
+                 (pending_q == '0 && issued_q == '0 && quiet && fifo_count == '0))
     end
   end
 
