@@ -413,26 +413,37 @@ ends undecided or cannot run fails ``make formal``.
 
 The proofs are given in the table below. Runtimes are wall times of one
 ``make -j8 formal`` run, with the proofs running alongside each other on a
-shared 8-core machine whose load average was about 45.
+shared 8-core machine whose load average was about 21 to 25.
 
 ======================  ==============================  =============  ======================  =========
 Target                  Unit and size                   Engine         Result                  Runtime
 ======================  ==============================  =============  ======================  =========
-``formal-jobq``         ``nyl_jobq``, 16 slots, one     smtbmc, yices  k-induction, depth 4    166 s
+``formal-jobq``         ``nyl_jobq``, 16 slots, one     smtbmc, yices  k-induction, depth 4    159 s
                         tracked tag
 ``formal-banks``        ``nyl_banks``, one lane, one    smtbmc, yices  k-induction, depth 2    7 s
                         tracked column
-``formal-sched``        ``nyl_sched`` with a timing     smtbmc, yices  k-induction, depth 6    179 s
+``formal-sched``        ``nyl_sched`` with a timing     smtbmc, yices  k-induction, depth 6    185 s
                         model of ``nyl_cnu``, up to 4
                         layers of up to 4 entries over
                         4 columns, one tracked column
-``formal-sched_small``  As above, up to 2 layers of up  smtbmc, yices  k-induction, depth 6    80 s
+``formal-sched_small``  As above, up to 2 layers of up  smtbmc, yices  k-induction, depth 6    110 s
                         to 2 entries over 2 columns
-``formal-sched_stop``   Stop bound at the size of       smtbmc, yices  k-induction, depth 18   160 s
+``formal-sched_stop``   Stop bound at the size of       smtbmc, yices  k-induction, depth 18   156 s
                         ``formal-sched_small``
-``formal-out``          ``nyl_out``, 32 lanes, codes    abc pdr        Proven (PDR)            94 s
+``formal-out``          ``nyl_out``, 32 lanes, codes    abc pdr        Proven (PDR)            97 s
                         of up to 3 information columns
 ======================  ==============================  =============  ======================  =========
+
+Each harness also holds cover statements (``c_*``), run by a cover target
+of the same name with the suffix ``_cover``, so that a proof whose
+assumptions exclude the behaviour of interest fails. They reach a tracked
+completion with a job ahead of it and the pop of its record (step 8), an
+output read of a written word after two hand-overs (step 5), a scoreboard
+stall with the tracked column outstanding and a stop that reaches the
+hand-over (steps 7 and 20 at the small scheduler size), and a close beat,
+a TLAST beat with the pass flag and a SUCCESS record (steps 6 to 9). The
+cover targets took 41 s (jobq), 5 s (banks), 41 s (sched) and 20 s (out)
+in the same run.
 
 The unit sizes are fixed by the package where the unit allows no other.
 ``nyl_jobq`` keeps its 16 slots and 256 tags, and ``nyl_banks`` its 152
@@ -548,4 +559,4 @@ The following are not covered by the proofs:
 example ``make formal-sched``). Each proof runs in
 ``build/formal/<proof>`` and logs to ``build/formal/<proof>.log``. A proof
 passes only when ``sby`` exits cleanly and reports PASS. ``make -j8 formal``
-took 182 s of wall time on the shared machine.
+took 189 s of wall time on the shared machine, cover targets included.

@@ -4,7 +4,8 @@
 # =============================================================================
 
 FORMAL_DIR    := $(BUILD)/formal
-FORMAL_PROOFS := jobq banks sched sched_small sched_stop out
+FORMAL_PROOFS := jobq banks sched sched_small sched_stop out \
+                 jobq_cover banks_cover sched_cover out_cover
 FORMAL_TOOLS  := sby yosys yosys-smtbmc yosys-abc yices-smt2
 FORMAL_TIMEOUT ?= 600
 

@@ -309,6 +309,14 @@ module nyl_banks_formal
     end
   end
 
+  // Reachability, checked by the cover run: the output reads a written word
+  // after two hand-overs
+  always_comb begin
+    if (rst_n) begin
+      c_out_reads_word : cover (out_tracked_q && out_known_q != '0);
+    end
+  end
+
   // The stored word matches, which makes the data properties inductive
   for (genvar b = 0; b < NumBanks; b++) begin : g_word
     nyl_post_lane_t [Lanes-1:0] stored;

@@ -314,6 +314,14 @@ module nyl_jobq_props
     end
   end
 
+  // Reachability of the tracked life cycle, checked by the cover run
+  always_comb begin
+    if (rst_n) begin
+      c_complete_behind : cover (complete && job_ahead_q == '0 && outstanding_q > 5'd1);
+      c_record_popped : cover (record_live_q && record_ahead_q == '0 && pop_ok);
+    end
+  end
+
   // ===========================================================================
   // Induction invariants
   // ===========================================================================

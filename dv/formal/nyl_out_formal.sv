@@ -214,4 +214,13 @@ module nyl_out_formal
     end
   end
 
+  // Reachability, checked by the cover run
+  always_comb begin
+    if (rst_n) begin
+      c_pass_taken : cover (beat_taken && m_axis_tlast && m_axis_tuser);
+      c_close_beat : cover (u_out.close_beat);
+      c_record_success : cover (out_jobq_cpl_valid && out_jobq_cpl.status == StSuccess);
+    end
+  end
+
 endmodule

@@ -297,6 +297,15 @@ module nyl_sched_formal
     end
   end
 
+  // Reachability, checked by the cover run: a read of the tracked column
+  // waits on the scoreboard, and a stop reaches the hand-over
+  always_comb begin
+    if (rst_n && !StopProof) begin
+      c_raw_wait : cover (u_sched.stall_q && pending_q != '0);
+      c_stop_handover : cover (stopping_q && core_out_tok_valid);
+    end
+  end
+
   // A stop reaches the hand-over within StopBound cycles. This runs as its own
   // proof, which assumes the rules proven by k-induction above.
   if (StopProof) begin : g_stop
