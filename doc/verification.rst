@@ -403,10 +403,13 @@ one unit with free inputs, constrains its neighbours only by the contract
 that their checkers assert in simulation, and tracks one arbitrary job, bank
 word, column or frame with shadow logic that reads the unit's ports. Yosys
 reads the harness with ``read_slang``, so the proof properties are immediate
-assertions. Every property is also written as a concurrent assertion, on the
-same shadow logic, in a section named by its subject at the end of the
-unit's bound checker, and so runs in every simulation. A proof that fails,
-ends undecided or cannot run fails ``make formal``.
+assertions. Every property is also a concurrent assertion of the unit's
+bound checker, and so runs in every simulation. Most are written on the same
+shadow logic in a section at the end of the checker (``a_track_*``), which
+reads unit internals by upward names. There the job checker follows the next
+job accepted instead of a fixed tag, and the scheduler checker follows every
+column. Three output rules were already asserted by the checker. A proof
+that fails, ends undecided or cannot run fails ``make formal``.
 
 6.1 Proofs
 ----------
@@ -497,8 +500,9 @@ Property                   Checker assertion               Rule
                                                            pass flag set
 =========================  ==============================  ============================================================
 
-The scheduler harness holds further invariants (``h_*``) that make the
-induction go through. They relate the scoreboard, the own bits, the prefetch
+``p_model_fifo`` checks that the Q FIFO of the timing model holds at most
+two layers and has no simulation form. The scheduler harness holds further
+invariants (``h_*``) that make the induction go through. They relate the scoreboard, the own bits, the prefetch
 queue and the walk counters to the timing model and are proven with the
 properties. The stop-bound proof assumes all of them, together with the
 other scheduler properties, so it is sound only with ``formal-sched_small``
