@@ -17,7 +17,7 @@ module nyl_sched_formal
     parameter int unsigned MaxLayers  = 4,
     parameter int unsigned MaxDegree  = 4,
     parameter int unsigned NumColumns = 4,
-    parameter int unsigned StopBound  = MaxDegree + 10,
+    parameter int unsigned StopBound  = MaxDegree + 14,
     parameter bit          StopProof  = 1'b0
 ) (
     input logic                           clk,
@@ -288,13 +288,21 @@ module nyl_sched_formal
 
       `NYL_CHECK(p_open_layers, open_layers_q <= 3'd2)
 
-
       // The model's Q FIFO holds at most two layers
       `NYL_CHECK(p_model_fifo, fifo_count <= 5'(2 * MaxDegree))
 
       // The hand-over finds every read retired and the pipeline empty
-      `NYL_CHECK(p_handover_drained, !core_out_tok_valid || (pending_q == '0 && issued_q == '0 && quiet &&
-                                        fifo_count == '0))
+      `NYL_CHECK(p_handover_drained, !core_out_tok_valid ||
+                 (pending_q == '0 && issued_q == '0 && quiet && fifo_count == '0))
+    end
+  end
+
+  // Reachability, checked by the cover run: a read of the tracked column
+  // waits on the scoreboard, and a stop reaches the hand-over
+  always_comb begin
+    if (rst_n && !StopProof) begin
+      c_raw_wait : cover (u_sched.stall_q && pending_q != '0);
+      c_stop_handover : cover (stopping_q && core_out_tok_valid);
     end
   end
 
