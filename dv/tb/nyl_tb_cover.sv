@@ -472,7 +472,6 @@ module nyl_tb_cover
 
   logic llr_zero;
   logic llr_extreme;
-  logic load_saturated;
 
   // Entries the job's plane count can index
   always_comb begin
@@ -485,16 +484,6 @@ module nyl_tb_cover
     end
     for (int entry = 0; entry < NumLlr; entry++) begin
       if (core_job.llr[entry] == 8'sd127 || core_job.llr[entry] == -8'sd128) llr_extreme = 1'b1;
-    end
-  end
-
-  always_comb begin
-    load_saturated = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (ingest_wr_mask[lane] &&
-          (ingest_wr_data[lane].post == 8'sd127 || ingest_wr_data[lane].post == -8'sd127)) begin
-        load_saturated = 1'b1;
-      end
     end
   end
 
@@ -516,26 +505,38 @@ module nyl_tb_cover
     end
   end
 
-  saturated_load_c :
-  cover property (@(posedge clk) disable iff (!rst_n) ingest_wr_en && load_saturated);
+  // Saturated lanes in the bank writes, searched only in write cycles to
+  // keep the lane loops off the other cycles
+  logic load_saturated_q;
+  logic decode_saturated_q;
 
-  // Saturated posteriors written back by the core on a job whose LLR table
-  // starts at the extremes
-  logic decode_saturated;
-
-  always_comb begin
-    decode_saturated = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (core_wr_mask[lane] &&
-          (core_wr_data[lane].post == 8'sd127 || core_wr_data[lane].post == -8'sd127)) begin
-        decode_saturated = 1'b1;
+  always @(posedge clk) begin
+    load_saturated_q   <= 1'b0;
+    decode_saturated_q <= 1'b0;
+    if (ingest_wr_en) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ingest_wr_mask[lane] && (ingest_wr_data[lane].post == 8'sd127 ||
+                                     ingest_wr_data[lane].post == -8'sd127)) begin
+          load_saturated_q <= 1'b1;
+        end
+      end
+    end
+    if (core_wr_en && core_busy && llr_extreme) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (core_wr_mask[lane] && (core_wr_data[lane].post == 8'sd127 ||
+                                   core_wr_data[lane].post == -8'sd127)) begin
+          decode_saturated_q <= 1'b1;
+        end
       end
     end
   end
 
+  saturated_load_c :
+  cover property (@(posedge clk) disable iff (!rst_n) load_saturated_q);
+
+  // On a job whose LLR table starts at the extremes
   saturated_decode_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  core_wr_en && core_busy && llr_extreme && decode_saturated);
+  cover property (@(posedge clk) disable iff (!rst_n) decode_saturated_q);
 
   // ===========================================================================
   // Freeze, release and refreeze
@@ -546,39 +547,43 @@ module nyl_tb_cover
     // Shadow of the frozen bits of the bank the core holds, in bit order
     logic [LANES-1:0] frozen_q  [MaxCols];
     logic [LANES-1:0] released_q[MaxCols];
-    logic [LANES-1:0] frozen_new;
-    logic [LANES-1:0] freeze_bits;
-    logic [LANES-1:0] release_bits;
-
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) frozen_new[lane] = core_wr_data[lane].frozen;
-    end
-
-    assign freeze_bits  = core_wr_mask & frozen_new & ~frozen_q[core_wr_addr];
-    assign release_bits = core_wr_mask & ~frozen_new & frozen_q[core_wr_addr];
+    logic             freeze_q;
+    logic             release_q;
+    logic             refreeze_q;
 
     always @(posedge clk) begin
+      logic [LANES-1:0] frozen_new;
+      logic [LANES-1:0] freeze_bits;
+      logic [LANES-1:0] release_bits;
+      freeze_q   <= 1'b0;
+      release_q  <= 1'b0;
+      refreeze_q <= 1'b0;
       if (ingest_handoff) begin
         for (int column = 0; column < MaxCols; column++) begin
           frozen_q[column]   <= '0;
           released_q[column] <= '0;
         end
-      end else if (core_wr_en) begin
-        frozen_q[core_wr_addr]   <= (frozen_q[core_wr_addr] & ~core_wr_mask) |
+      end else if (core_wr_en && core_wr_addr < ColW'(MaxCols)) begin
+        for (int lane = 0; lane < LANES; lane++) frozen_new[lane] = core_wr_data[lane].frozen;
+        freeze_bits  = core_wr_mask & frozen_new & ~frozen_q[core_wr_addr];
+        release_bits = core_wr_mask & ~frozen_new & frozen_q[core_wr_addr];
+        freeze_q   <= |freeze_bits;
+        release_q  <= |release_bits;
+        refreeze_q <= |(freeze_bits & released_q[core_wr_addr]);
+        frozen_q[core_wr_addr] <= (frozen_q[core_wr_addr] & ~core_wr_mask) |
             (frozen_new & core_wr_mask);
         released_q[core_wr_addr] <= released_q[core_wr_addr] | release_bits;
       end
     end
 
     freeze_c :
-    cover property (@(posedge clk) disable iff (!rst_n) core_wr_en && |freeze_bits);
+    cover property (@(posedge clk) disable iff (!rst_n) freeze_q);
 
     release_c :
-    cover property (@(posedge clk) disable iff (!rst_n) core_wr_en && |release_bits);
+    cover property (@(posedge clk) disable iff (!rst_n) release_q);
 
     refreeze_c :
-    cover property (@(posedge clk) disable iff (!rst_n)
-                    core_wr_en && |(freeze_bits & released_q[core_wr_addr]));
+    cover property (@(posedge clk) disable iff (!rst_n) refreeze_q);
 
   end
 
