@@ -533,6 +533,18 @@ Target                      Action
 The report lists the line and branch figures of every counted file, every
 point not hit with its source line, and the count of every cover point.
 
+The CPU time of a coverage run is given in the table below. The longest
+run (``accept_high``, about 250 s) can start only once the default build is
+done, so the two together set the wall time on eight cores.
+
+===============================================  ============
+Step                                             CPU time
+===============================================  ============
+Three top-level builds                           20 min
+Unit testbench builds and runs                   14 min
+30 runs of the CI list                           16 min
+===============================================  ============
+
 6.5 Results
 -----------
 
