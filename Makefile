@@ -75,10 +75,10 @@ elab-%: check-tools
 # =============================================================================
 
 include dv/sim.mk
+include dv/coverage/coverage.mk
 include dv/model/model.mk
 include dv/measure/measure.mk
 include syn/synth.mk
-include dv/coverage/coverage.mk
 
 .PHONY: test-unit test-unit-cnu test-unit-sched
 

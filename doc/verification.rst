@@ -353,49 +353,8 @@ status and of early-closed frames. The scenarios of section 3 are reached by
 construction, because each test waits for the state it needs (a beat shown,
 a frame held, a queue full) and fails on the watchdog when it is not reached.
 
-5. Running
-==========
-
-The make targets of the top-level tests are given in the table below. They
-are defined in ``dv/sim.mk`` and build into ``build/sim/<config>``.
-
-===============================================  ==================================================
-Target                                           Action
-===============================================  ==================================================
-``make sim-build``                               Build the three configurations
-``make test``                                    Build, then run ``dv/tests/ci.list``
-``make test-long``                               Build, then run ``dv/tests/long.list``
-``make sim-run CFG=<config> TEST=<t> SEED=<n>``  One run, logged to ``build/test``
-===============================================  ==================================================
-
-A list line is ``<config> <test> <seed>``, optionally followed by
-``known: <reason>`` for a test that fails today. The runner
-``dv/tools/run_tests.py`` starts the simulator with ``+TEST``, ``+SEED``,
-``+verilator+rand+reset+2`` and ``+verilator+seed+<seed>``, applies a time-out
-to each run and logs it to ``build/test/<config>_<test>_<seed>.log``. A run
-passes only when the simulator exits cleanly and its last result line is
-``TEST PASSED``. A crash, a time-out, an assertion stop or a log with no
-result line is a failure. The runner prints a results table and the
-``METRIC`` lines, and exits nonzero when a test that is not listed as known
-fails. A known test that passes is reported as such.
-
-The optional plusargs are given in the table below.
-
-======================  ============================================================
-Plusarg                 Meaning
-======================  ============================================================
-``+COUNT=<n>``          Codewords per group in the tests that take a count
-``+CASES=<dir>``        Folder of the code files (``dv/tests/cases`` by default)
-``+STALL_LIMIT=<n>``    Watchdog cycles without progress (200,000 by default)
-``+CYCLE_LIMIT=<n>``    Watchdog cycles per test (20 million by default)
-======================  ============================================================
-
-The long list repeats the acceptance, soft-input and early-decision tests on
-more seeds, so it decodes over 1,000 hard codewords and 200 soft pages.
-Measured figures are reported in the README.
-
-6. Coverage
-===========
+4.1 Code coverage
+-----------------
 
 Code coverage of the RTL is measured with Verilator's line and branch points
 (``--coverage-line``), and the cover points of the testbench are counted with
@@ -405,9 +364,6 @@ this instrumentation in ``build/coverage``, runs every line of
 ``dv/tests/ci.list`` and the unit tests with their usual seeds, merges the
 data files with ``verilator_coverage`` and reports the figures per RTL file.
 The rules are kept in ``dv/coverage``.
-
-6.1 Points counted
-------------------
 
 Every file in ``rtl`` is counted except the bound checkers
 (``*_checker.sv``). The points of the checkers, the testbenches and the model
@@ -443,7 +399,7 @@ not name exactly one source line, and when a cover point of the testbench is
 not hit. A run listed as known in ``dv/tests/ci.list`` is left out, because
 the data of a failing run is not counted, and the report names it.
 
-6.2 Exclusions
+4.2 Exclusions
 --------------
 
 Every point left out of the figures is listed with its reason in
@@ -469,7 +425,7 @@ File                  Points                                  Reason
                                                               next layer is fetched only below the last one
 ====================  ======================================  ==================================================
 
-6.3 Test plan cover points
+4.3 Test plan cover points
 --------------------------
 
 The cover points of the test plan are in ``nyl_tb_cover``
@@ -478,7 +434,7 @@ ports of ``nyl_top`` and the unit interfaces of the microarchitecture
 specification, sections 3.2 and 4.4, and never drives them. Its counts are
 read from the coverage data files, because ``get_coverage()`` returns zero
 under Verilator. Every point must be hit, together with the cover properties
-of section 4. The points are given in the table below.
+of the table above. The points are given in the table below.
 
 =========================  ====================================================  =================================================
 Cover point                Bins                                                  Event
@@ -513,8 +469,8 @@ Cover point                Bins                                                 
 ``refreeze_c``                                                                   builds)
 =========================  ====================================================  =================================================
 
-6.4 Running
------------
+4.4 Running coverage
+--------------------
 
 The coverage targets are given in the table below. They build into
 ``build/coverage``, which holds one data file per run, the merged file
@@ -545,12 +501,12 @@ Unit testbench builds and runs                   14 min
 30 runs of the CI list                           16 min
 ===============================================  ============
 
-6.5 Results
------------
+4.5 Coverage results
+--------------------
 
 The figures below were measured over the 30 runs of ``dv/tests/ci.list`` and
 the unit tests, with no run left out. Both figures are above the 90 %
-target. The points not hit are the ``return`` arms described in 6.1, the
+target. The points not hit are the ``return`` arms described in 4.1, the
 fault hook arm that flips a parity bit rather than a data bit (in both RAM
 wrappers), the iteration counter of ``nyl_sched`` held at 255, and the
 ABORTED status that ``nyl_out`` gives a decoded job whose abort flag is set
@@ -599,3 +555,44 @@ Cover point                       Expected from
                                   phases after a TLAST beat, so the next frame cannot start
                                   in the following cycle
 ================================  ==========================================================
+
+5. Running
+==========
+
+The make targets of the top-level tests are given in the table below. They
+are defined in ``dv/sim.mk`` and build into ``build/sim/<config>``.
+
+===============================================  ==================================================
+Target                                           Action
+===============================================  ==================================================
+``make sim-build``                               Build the three configurations
+``make test``                                    Build, then run ``dv/tests/ci.list``
+``make test-long``                               Build, then run ``dv/tests/long.list``
+``make sim-run CFG=<config> TEST=<t> SEED=<n>``  One run, logged to ``build/test``
+===============================================  ==================================================
+
+A list line is ``<config> <test> <seed>``, optionally followed by
+``known: <reason>`` for a test that fails today. The runner
+``dv/tools/run_tests.py`` starts the simulator with ``+TEST``, ``+SEED``,
+``+verilator+rand+reset+2`` and ``+verilator+seed+<seed>``, applies a time-out
+to each run and logs it to ``build/test/<config>_<test>_<seed>.log``. A run
+passes only when the simulator exits cleanly and its last result line is
+``TEST PASSED``. A crash, a time-out, an assertion stop or a log with no
+result line is a failure. The runner prints a results table and the
+``METRIC`` lines, and exits nonzero when a test that is not listed as known
+fails. A known test that passes is reported as such.
+
+The optional plusargs are given in the table below.
+
+======================  ============================================================
+Plusarg                 Meaning
+======================  ============================================================
+``+COUNT=<n>``          Codewords per group in the tests that take a count
+``+CASES=<dir>``        Folder of the code files (``dv/tests/cases`` by default)
+``+STALL_LIMIT=<n>``    Watchdog cycles without progress (200,000 by default)
+``+CYCLE_LIMIT=<n>``    Watchdog cycles per test (20 million by default)
+======================  ============================================================
+
+The long list repeats the acceptance, soft-input and early-decision tests on
+more seeds, so it decodes over 1,000 hard codewords and 200 soft pages.
+Measured figures are reported in the README.

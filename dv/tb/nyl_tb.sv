@@ -33,6 +33,8 @@ module nyl_tb;
 
   assign out_if.tdata = 256'(out_data);
 
+  nyl_tb_cover #(.LANES(LANES), .ED(ED)) u_cover (.clk(clk));
+
   nyl_top #(
       .Lanes        (LANES),
       .EarlyDecision(ED),
@@ -63,8 +65,6 @@ module nyl_tb;
       .m_axis_tuser (out_if.tuser),
       .irq          (ctrl_if.irq)
   );
-
-  nyl_tb_cover #(.LANES(LANES), .ED(ED)) u_cover (.clk(clk));
 
   // ===========================================================================
   // Reset window
