@@ -84,11 +84,11 @@ elab-%: check-tools
 # =============================================================================
 
 include dv/sim.mk
+include dv/coverage/coverage.mk
 include dv/model/model.mk
 include dv/measure/measure.mk
 include syn/synth.mk
 include dv/formal/formal.mk
-include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 .PHONY: test-unit test-unit-cnu test-unit-sched

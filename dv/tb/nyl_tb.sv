@@ -34,6 +34,8 @@ module nyl_tb;
 
   assign out_if.tdata = 256'(out_data);
 
+  nyl_tb_cover #(.LANES(LANES), .ED(ED)) u_cover (.clk(clk));
+
   nyl_top #(
       .Lanes        (LANES),
       .EarlyDecision(ED),
@@ -74,8 +76,6 @@ module nyl_tb;
   assign probe_if.cpl_push_tag  = dut.out_jobq_cpl.tag;
   assign probe_if.bank_claim    = dut.ingest_banks_claim_valid;
   assign probe_if.bank_release  = dut.out_ingest_release_valid;
-
-  nyl_tb_cover #(.LANES(LANES), .ED(ED)) u_cover (.clk(clk));
 
   // ===========================================================================
   // Reset window
