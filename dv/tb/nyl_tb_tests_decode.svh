@@ -623,7 +623,7 @@ endtask
 
 // Codes of dv/tests/cases, each run where the build has its circulant size
 function automatic void case_code_names(output string names[$]);
-  names = '{"default", "hazard", "small", "small_hazard"};
+  names = '{"default", "hazard", "low_rate", "small", "small_hazard"};
 endfunction
 
 // Steady-state iteration length from the code's report, -1 when missing
