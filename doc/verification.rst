@@ -461,5 +461,7 @@ Plusarg                 Meaning
 ======================  ============================================================
 
 The long list repeats the acceptance, soft-input and early-decision tests on
-more seeds, so it decodes over 1,000 hard codewords and 200 soft pages.
+more seeds, so it decodes over 1,000 hard codewords and 200 soft pages. It
+also runs the control tests under traffic and ``fail_fast`` on further seeds
+and builds.
 Measured figures are reported in the README.
