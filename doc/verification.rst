@@ -393,3 +393,177 @@ Plusarg                 Meaning
 The long list repeats the acceptance, soft-input and early-decision tests on
 more seeds, so it decodes over 1,000 hard codewords and 200 soft pages.
 Measured figures are reported in the README.
+
+6. Mutants
+==========
+
+A mutant is a deliberate one-line fault in the RTL of a unit, used to show
+that the unit's tests notice a wrong design. Mutants are applied only to a
+copy of ``rtl/`` under ``build/mutants`` and never to the sources. The
+30 mutants are kept in ``dv/mutants/mutants.tsv``, which was committed before
+the first mutant run, and ``make mutants`` runs all of them in CI.
+
+6.1 Draw
+--------
+
+The script ``dv/mutants/draw`` lists the candidate lines of the units
+``nyl_jobq``, ``nyl_jobq_queue``, ``nyl_ingest``, ``nyl_ingest_walk``,
+``nyl_sched``, ``nyl_term``, ``nyl_shift``, ``nyl_cnu``, ``nyl_cnu_read``,
+``nyl_cnu_write``, ``nyl_edec`` and ``nyl_out``. Checker files, comments,
+declarations, reset branches, generate conditions and lines that no operator
+applies to are skipped. The list is shuffled once by ``shuf`` with the fixed
+random source written in the script, and the first 15 control lines and the
+first 15 datapath lines are taken. A line is control when the meaning word of
+what it drives (the last word of the name or field, stage suffix removed) or
+any word of the condition it tests names state, a handshake, a counter, an
+enable or a flow decision, from the word list in the script. Every other
+line is datapath.
+
+Each line gets one fault, chosen by a second seeded ``shuf`` among the
+operators of the table below that apply to it. The assignment operator of a
+statement, cast widths and ranged part-selects are never changed.
+
+================  ==============================================================
+Operator          Fault
+================  ==============================================================
+``invert``        Negate an ``if`` condition, or remove a ``!``
+``eq-ne``         Swap ``==`` and ``!=``
+``lt-le``         Swap ``<`` and ``<=``, or ``>`` and ``>=``
+``and-or``        Swap ``&&`` and ``||``, or binary ``&`` and ``|``
+``plus-minus``    Swap binary ``+`` and ``-``
+``const-1``       Move a numeric constant by one (down when up would overflow)
+``drop-term``     Remove the last term of an AND or OR
+``force-enable``  Replace an ``if`` condition by ``1'b1``
+``swap-arms``     Swap the two arms of a ``?:``
+================  ==============================================================
+
+6.2 Table
+---------
+
+The columns of ``mutants.tsv`` are given in the table below. A row leaves
+the table (state ``removed``, with the reason in its note) only when its old
+text is gone from the file or the mutant does not build. A replacement is
+drawn with ``dv/mutants/draw --add 1 --add-class <class> --round <n>``, which
+shuffles again with a new round number and appends rows without touching
+the others.
+
+==========  ======================================================================
+Column      Contents
+==========  ======================================================================
+id          ``M01`` and up, in draw order
+file        Source file under ``rtl/``
+line        Line number at the draw
+class       ``control`` or ``datapath``
+operator    Operator of section 6.1
+test        Test that must catch the mutant, see below
+old, new    Line text before and after, without indentation
+state       ``active``, ``removed``, ``equivalent`` or ``waived``
+note        Draw seed, or the reason for a removed, equivalent or waived row
+==========  ======================================================================
+
+A test is one of the following:
+
+- ``top <config> <test> <seed>``, one top-level run of ``dv/tests/ci.list``
+  built as ``dv/sim.mk`` builds it, from the copy.
+- ``unit cnu <lanes>_<ed>``, one configuration of the check node unit
+  testbench (``make -C dv/unit/cnu run-<lanes>_<ed>``, four seeds).
+- ``unit sched``, the scheduler and termination testbench
+  (``make -C dv/unit/sched test``, four seeds).
+- ``unit sched_limit``, the directed scheduler test of section 6.4
+  (``make -C dv/unit/sched_limit test``).
+
+The fastest test that exercises the line was chosen for every row before
+its first run. Two rows in ``nyl_cnu_read`` and ``nyl_cnu_write`` sit in
+code that only the builds without early decision use, so they run the
+``32_0`` configuration. The CRC length of the last output beat of ``M19``
+is the same with and without the fault when Z is 32, so that row runs a
+``default`` test. A survivor keeps its row, its note records the test it
+survived, and its test column names the new test written for it.
+
+6.3 Running
+-----------
+
+``make mutants`` calls ``dv/mutants/run``. For every row it copies ``rtl/``
+to ``build/mutants/<id>/rtl``, replaces the line holding the old text
+nearest the recorded line number (so that edits elsewhere in the file do not
+move it), builds the row's test against the copy in its own folder and runs
+it. The mutants run in parallel, ``MUTANT_JOBS`` at a time (``nproc`` by
+default), each build single-threaded. Mutant builds compile the C++ without
+optimization, because a test runs for seconds while an optimized build takes
+minutes, and they do not stop on lint warnings, because a fault that leaves
+a signal unused is still a fault the test must catch. Lint itself is checked
+by ``make lint`` on the sources.
+
+A mutant is killed when its test fails: a ``TEST FAILED`` line or no
+``TEST PASSED`` line at the end of a top-level run, a unit testbench that
+does not print its pass line, an assertion, a ``$fatal`` or a cycle
+watchdog. Every test is also run on an unchanged copy built the same way,
+and must pass there. The target fails on any of the following:
+
+- an active mutant that survives,
+- a mutant that does not build, or whose old text is not found,
+- a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s per run),
+- an unchanged copy that fails its test,
+- an ``equivalent`` row whose eqy proof does not pass,
+- more than two waived rows, or other than 15 control and 15 datapath
+  mutants in the table.
+
+The results are written to ``build/mutants/results.tsv`` and the log of
+every run to ``build/mutants/<id>.log``.
+
+6.4 Results
+-----------
+
+The results of the 30 mutants are given in the table below. Every test
+also passed on an unchanged copy. Of the 30, 28 are killed by their test
+and two are waived, and none is proved equivalent.
+
+=====  ====================  ========  ============  ===============================  ========
+Id     File                  Class     Operator      Test                             Result
+=====  ====================  ========  ============  ===============================  ========
+M01    ``nyl_term``          control   const-1       unit sched                       killed
+M02    ``nyl_ingest``        control   and-or        top reduced framing 35           killed
+M03    ``nyl_sched``         control   drop-term     unit sched                       killed
+M04    ``nyl_sched``         control   plus-minus    unit sched                       killed
+M05    ``nyl_jobq``          control   invert        top reduced queues 36            killed
+M06    ``nyl_jobq``          control   invert        top reduced queues 36            killed
+M07    ``nyl_ingest_walk``   control   invert        top reduced reduced_smoke 31     killed
+M08    ``nyl_sched``         control   force-enable  unit sched_limit                 killed
+M09    ``nyl_sched``         control   drop-term     unit sched                       killed
+M10    ``nyl_jobq_queue``    control   plus-minus    top reduced queues 36            killed
+M11    ``nyl_jobq_queue``    control   and-or        top reduced framing 35           killed
+M12    ``nyl_ingest_walk``   datapath  and-or        top reduced reduced_smoke 31     killed
+M13    ``nyl_cnu``           control   and-or        unit cnu 32_1                    killed
+M14    ``nyl_ingest``        control   and-or        top reduced framing 35           killed
+M15    ``nyl_jobq``          control   drop-term     top reduced queues 36            killed
+M16    ``nyl_sched``         control   invert        unit sched                       killed
+M17    ``nyl_out``           datapath  swap-arms     top reduced abort 33             killed
+M18    ``nyl_sched``         datapath  swap-arms     unit sched                       waived
+M19    ``nyl_out``           datapath  plus-minus    top default framing 11           killed
+M20    ``nyl_cnu_write``     datapath  const-1       unit cnu 32_0                    waived
+M21    ``nyl_sched``         datapath  invert        unit sched                       killed
+M22    ``nyl_edec``          datapath  drop-term     unit cnu 32_1                    killed
+M23    ``nyl_jobq``          datapath  plus-minus    top reduced queues 36            killed
+M24    ``nyl_cnu_read``      datapath  const-1       unit cnu 32_0                    killed
+M25    ``nyl_cnu_write``     datapath  and-or        unit cnu 32_1                    killed
+M26    ``nyl_sched``         datapath  swap-arms     unit sched                       killed
+M27    ``nyl_cnu``           datapath  swap-arms     unit cnu 32_1                    killed
+M28    ``nyl_out``           datapath  swap-arms     top reduced stop_positions 32    killed
+M29    ``nyl_term``          datapath  plus-minus    unit sched                       killed
+M30    ``nyl_jobq``          datapath  swap-arms     top reduced queues 36            killed
+=====  ====================  ========  ============  ===============================  ========
+
+Three mutants survived their first test. ``M08`` forces the saturation of
+the scheduler's iteration count, which the jobs of the scheduler testbench
+never reach, because they stop by iteration 4. The new test
+``dv/unit/sched_limit`` drives one job of limit 255 through ``nyl_sched``,
+with the code table and the check node timing played by the testbench. The
+walk runs three visits past the last iteration before the limit verdict is
+given, and every operation must keep the walk order and carry iteration
+``min(visit, 255)``. Under the fault the 256th visit carries iteration 0,
+and the test fails. ``M18`` and ``M20`` are waived with the reasons in their
+notes: ``M18`` moves the first read of a codeword one cycle later and
+changes nothing else, and ``M20`` sets a bit that the posterior banks of
+the builds concerned never store. An eqy proof of ``M20`` was attempted
+and did not finish, so it is not claimed.
+
