@@ -567,3 +567,15 @@ changes nothing else, and ``M20`` sets a bit that the posterior banks of
 the builds concerned never store. An eqy proof of ``M20`` was attempted
 and did not finish, so it is not claimed.
 
+6.5 Run time
+------------
+
+CI must finish ``make mutants`` in about ten minutes on eight cores. One run
+with ``MUTANT_JOBS=8`` was measured on a machine shared with other work (load
+average about 40 on 8 cores, so no core was free). It took 33 minutes 14
+seconds of wall time and 3,833 CPU seconds, about 8 minutes of CPU per core
+on eight cores. In that run the unchanged copy of the ``default`` build hit
+the 900-second limit in ``framing`` after its build, so the run failed,
+while all 30 mutants gave the results of section 6.4. The ten-minute figure
+on an unloaded machine has not been measured.
+
