@@ -91,20 +91,23 @@ include syn/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-.PHONY: test-unit test-unit-cnu test-unit-sched
+.PHONY: test-unit test-unit-cnu test-unit-sched test-unit-sched-limit
 
 # The test command: model self-check, unit tests of the hardest units and the
 # top-level list
-test: test-model test-unit
+test: code-check test-model test-unit
 	$(MAKE) test-top
 
-test-unit: test-unit-cnu test-unit-sched
+test-unit: test-unit-cnu test-unit-sched test-unit-sched-limit
 
 test-unit-cnu:
 	$(MAKE) -C dv/unit/cnu test
 
 test-unit-sched:
 	$(MAKE) -C dv/unit/sched test test-core
+
+test-unit-sched-limit:
+	$(MAKE) -C dv/unit/sched_limit test
 
 clean:
 	rm -rf $(BUILD)
