@@ -28,7 +28,7 @@ set insertion_delays {
   nyl_sched       120
   nyl_cnu         250
   nyl_term        120
-  nyl_banks       150
+  nyl_banks       200
   nyl_out         120
   nyl_code_table  150
 }
