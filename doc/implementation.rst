@@ -1,0 +1,201 @@
+..
+   ==========================================================================
+   implementation.rst
+   Synthesis, layout and gate-level flow on ASAP7
+   ==========================================================================
+
+======================================
+Nylon-LDPC Implementation on ASAP7
+======================================
+
+1. Flow
+=======
+
+The block is implemented with the stock OpenROAD flow scripts on the ASAP7
+PDK, at one clock of 2,604 ps (384 MHz). One configuration
+(``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve
+every run. The configuration takes the design to run from ``NYL_UNIT`` and
+the build options from ``NYL_LANES``, ``NYL_ED`` and ``NYL_SOFT``. The
+constraint file takes the design name from the flow. After each run a timing
+script (in ``syn/synth.mk``) writes a summary, which ``syn/check_reports.py``
+checks. The check fails on a negative slack at either corner, a port without
+both a minimum and a maximum delay, a missing or unparsed section or report,
+a missing macro, an unrouted net or a router DRC violation.
+
+The make targets are given in the table below. None of them runs in CI.
+
+===============  ==========================================================
+Target           Run
+===============  ==========================================================
+``make synth``   Synthesis and static timing of ``nyl_top`` at full size
+``make pnr``     Layout of every unit in turn, from synthesis to routing
+``make pnr-U``   Layout of unit ``U`` alone
+``make gls``     Gate-level test of the reduced build's netlist in Icarus
+===============  ==========================================================
+
+2. Constraints
+==============
+
+The clock ``clk`` has a period of 2,604 ps. Its insertion delay is taken as
+450 ps, as ideal latency before the clock tree is built. Ports are timed
+against a virtual clock ``clk_io`` with the same source latency, so that
+port paths are timed alike before and after the clock tree. The port budgets
+are given in the table below.
+
+=======================  ========  ================================================
+Constraint               Value     Reason
+=======================  ========  ================================================
+Input delay, maximum     781.2 ps  30 % of the period for the logic outside
+Input delay, minimum     40 ps     A flop outside with no logic before the port
+Output delay, maximum    781.2 ps  30 % of the period for the logic outside
+Output delay, minimum    -20 ps    A flop outside with no logic after the port
+Input driver             BUFx2
+Output load              4 fF
+=======================  ========  ================================================
+
+A unit takes the same budgets at its own ports, so two units that meet them
+also meet the period between them. The only exception is a false path from
+``rst_n`` of ``nyl_top``, which is asserted with no relation to ``clk`` and
+reaches only the two flops of the reset synchronizer. A unit's ``rst_n`` is
+the synchronized reset and is timed like any other input. Before placement the
+synchronized reset is one unbuffered net, so recovery and removal are checked
+on routed designs only.
+
+The corners are WC (slow, setup) and BC (fast, hold). The macro Liberty
+files have one corner, which both corners use.
+
+3. Synthesis
+============
+
+``make synth`` synthesizes the default build (Z = 256, early decision and
+soft input) as one flat netlist and times it before placement. The clock is
+ideal, wires have no load and nets are not yet buffered, so a net that drives
+many macro pins from one cell shows its whole pin load. Every address and
+enable net of the posterior banks reaches the ten macro tiles of one bank
+slice at most (Nylon-LDPC Microarchitecture, section 3.3).
+
+The results of the current sources are given in the table below.
+
+=========================================  ====================================================
+Figure                                     Result
+=========================================  ====================================================
+Cells                                      512,244 standard cells and 332 macros
+Area                                       176,655.5 um2 (61,719.6 um2 of cells,
+                                           114,935.9 um2 of macros)
+Macros                                     315 ``fakeregfile_128x64``, 17 ``fakeram7_64x256``
+Worst setup slack, WC                      -22,906.9 ps
+Worst setup slack, WC, logic to logic      +175.6 ps
+Worst setup slack, BC                      -34,708.5 ps
+Worst hold slack, WC                       +43.5 ps
+Worst hold slack, BC                       -1.9 ps
+Ports without a minimum or maximum delay   none (322 inputs, 303 outputs)
+Flow time                                  2,244 s
+=========================================  ====================================================
+
+``make synth`` fails. The failing setup paths run from the code table write
+address (``u_jobq.jobq_ct_wr_addr[0]``) to the write masks of both code table
+copies. The address bit selects which of the two entries of a packed row is
+written, so one flop drives 444 pins (2.2 pF) and one inverter drives 442
+macro mask pins. The net needs splitting or registered copies in the code
+table wrapper, like the bank slices.
+
+The worst logic-to-logic path runs from the fill count of the check node
+unit's ready list (``u_core.u_cnu.ready_fill_q``) to the scheduler. On that
+path one inverter drives ``cnu_sched_pop``, which is also the read enable of
+the Q FIFO and reaches the read pins of its 45 macro tiles, with 229.5 fF of
+load and a 3.2 ns slew at WC. The path meets setup, but the slew is far above
+the cell limits, and only a layout's repair step buffers the net.
+
+The hold misses are three write-data pins of the Q FIFO macros in
+``nyl_cnu``, each driven straight from a flop. The flop's clock-to-output
+delay at BC (48.1 ps) is below the macro's hold time of 50 ps. The RTL has
+no logic to add on such a path, and the flow's hold repair after the clock
+tree inserts a delay cell (as in the layout of ``nyl_banks``, section 4), so
+``make synth`` fails on this miss until it is repaired in layout.
+
+4. Layout
+=========
+
+``make pnr`` takes each unit through the flow from synthesis to detailed
+routing, one after another. A run must stay below 40,000 cells after
+synthesis, so the job queue is taken at full size, which it does not depend
+on, and the other units at the reduced size (Z = 32). The core is above the
+limit at Z = 32 and is taken as its three parts (``nyl_sched``, ``nyl_cnu``
+and ``nyl_term``). The top level, which holds only the reset synchronizer and
+the wiring between the units, is not laid out on its own.
+
+The cell counts after synthesis, which set the split, are given in the table
+below. They include the macros.
+
+==================  ======  ========  ====================================
+Unit                Z       Cells     In ``make pnr``
+==================  ======  ========  ====================================
+``nyl_jobq``        256     23,269    yes
+``nyl_ingest``      32      8,734     yes
+``nyl_out``         32      2,689     yes
+``nyl_banks``       32      7,635     yes
+``nyl_code_table``  none    2,000     yes
+``nyl_sched``       none    6,266     yes
+``nyl_term``        32      1,279     yes
+``nyl_cnu``         32      47,387    yes, fails the cell count check
+``nyl_core``        32      54,202    no, taken as its three parts
+==================  ======  ========  ====================================
+
+``nyl_cnu`` is above the limit at the smallest Z that the block supports, so
+``make pnr`` fails on its cell count before any layout step. Its own parts
+(``nyl_cnu_read``, ``nyl_cnu_write`` and ``nyl_edec``) would have to be laid
+out apart from the check node logic and the memories that ``nyl_cnu`` itself
+holds, which the flow does not do.
+
+The virtual clock of a unit takes the insertion delay of the unit's own
+clock tree as its latency. The figures in the constraint file are read from
+earlier layouts of the units where there was one, and are otherwise scaled
+from the unit's size. Each routed unit writes its measured insertion delay
+to ``nyl_route_clock_latency.rpt``, which is compared with the figure taken.
+
+The results per unit are given in the table below.
+
+=================  ===================  ================  ==================  ===========  =========
+Unit               Stage reached        Setup, worst      Hold, worst         Unrouted     DRC
+=================  ===================  ================  ==================  ===========  =========
+``nyl_jobq``       clock tree, failed   met after CTS     -205.8 ps at CTS    not routed   not run
+``nyl_banks``      detailed routing,    +361.7 ps after   +9.3 ps after       not known    3,682 after
+                   stopped              global route      global route                     first pass
+RESULT_TERM
+=================  ===================  ================  ==================  ===========  =========
+
+The layout of ``nyl_jobq`` ran before its virtual clock took the unit's own
+insertion delay. With the whole block's 450 ps, 744 outputs missed hold by up
+to 264.6 ps once the tree was built, and hold repair stopped with error
+RSZ-0060 after 5,092 buffers. The layout of ``nyl_banks`` (20 macros) met
+setup and hold after global routing, with 2,306 hold buffers at the macro
+write pins, and was stopped during the second pass of detailed routing. The
+other units have not been laid out.
+
+5. Gate-level test
+==================
+
+``make gls`` synthesizes the reduced build and simulates its netlist in
+Icarus Verilog with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and
+the behavioural macro models of ``dv/macros``. Every flop and macro starts
+from an unknown state. The test ``nyl_gls_tb`` holds ``rst_n`` low for four
+cycles, releases it and then:
+
+* checks that ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axis_tvalid``
+  and ``irq`` are known in every cycle from the end of reset, and low in
+  reset where the interface specification says so,
+* reads ``ID``, ``CAPABILITY``, ``LIMITS``, ``QUEUE_STATUS``,
+  ``ERR_STATUS`` and ``IRQ_STATUS`` and compares them with their reset
+  values,
+* makes a read of an unmapped offset, checks ``pslverr``, the
+  ``BAD_ACCESS`` bit and the ``ERROR`` interrupt cause, enables the cause,
+  checks ``irq`` and clears the bit again.
+
+The test fails on any unknown control output, any mismatch or a time-out.
+No decode runs at gate level. On the current sources the reduced netlist has
+94,316 cells, of which 67 are ``fakeregfile_128x64`` and 3 are
+``fakeram7_64x256`` macros, and the test passes in 168 ns of simulated time.
+
+Note that Icarus Verilog returns 1 from ``$isunknown`` for some known
+vectors, so the test detects unknown values with the reduction XOR instead.
+The macro models start from random contents rather than unknown ones.
