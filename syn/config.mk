@@ -113,3 +113,13 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55
 export MACRO_PLACE_HALO   = 2 2
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+# Hold is repaired with 20 ps to spare, because the repair works from
+# estimated parasitics and the routed design is timed with extracted ones.
+# Without it the first layout of nyl_term ended 12 ps short at BC on paths
+# from a flop straight to an output port.
+export HOLD_SLACK_MARGIN  = 20

@@ -27,7 +27,7 @@ set insertion_delays {
   nyl_core        250
   nyl_sched       120
   nyl_cnu         250
-  nyl_term        120
+  nyl_term         60
   nyl_banks       200
   nyl_out         120
   nyl_code_table  150
