@@ -153,24 +153,34 @@ earlier layouts of the units where there was one, and are otherwise scaled
 from the unit's size. Each routed unit writes its measured insertion delay
 to ``nyl_route_clock_latency.rpt``, which is compared with the figure taken.
 
-The results per unit are given in the table below.
+The layout results are given in the table below. Slacks are from the routed
+design with extracted parasitics unless a stage is named.
 
-=================  ===================  ================  ==================  ===========  =========
-Unit               Stage reached        Setup, worst      Hold, worst         Unrouted     DRC
-=================  ===================  ================  ==================  ===========  =========
-``nyl_jobq``       clock tree, failed   met after CTS     -205.8 ps at CTS    not routed   not run
-``nyl_banks``      detailed routing,    +361.7 ps after   +9.3 ps after       not known    3,682 after
-                   stopped              global route      global route                     first pass
-RESULT_TERM
-=================  ===================  ================  ==================  ===========  =========
+==============  =========================  ===========  ===========  ===========  ===========  =========  =====
+Unit            Stage reached              Setup, WC    Setup, BC    Hold, WC     Hold, BC     Unrouted   DRC
+==============  =========================  ===========  ===========  ===========  ===========  =========  =====
+``nyl_term``    routed, check passed       +1,262.8 ps  +1,533.6 ps  +35.3 ps     +37.2 ps     0          0
+``nyl_banks``   stopped in detailed route  +361.7 ps    not timed    not timed    +9.3 ps      not known  3,682
+``nyl_jobq``    failed in clock tree       met          not timed    not timed    -205.8 ps    all        none
+==============  =========================  ===========  ===========  ===========  ===========  =========  =====
+
+The figures of ``nyl_banks`` are from global routing, and its hold figure is
+the worst over both corners. The figures of ``nyl_jobq`` are from the clock
+tree step, after hold repair.
+
+``nyl_term`` has 1,511 cells and 194.3 um2 after routing, in 433 s of flow
+time. ``nyl_banks`` has 14,049 instances and 6,797.7 um2 (5,617.9 um2 of
+macros) after global routing, and its detailed routing had 3,682 violations
+after the first of its passes when it was stopped.
 
 The layout of ``nyl_jobq`` ran before its virtual clock took the unit's own
 insertion delay. With the whole block's 450 ps, 744 outputs missed hold by up
 to 264.6 ps once the tree was built, and hold repair stopped with error
 RSZ-0060 after 5,092 buffers. The layout of ``nyl_banks`` (20 macros) met
 setup and hold after global routing, with 2,306 hold buffers at the macro
-write pins, and was stopped during the second pass of detailed routing. The
-other units have not been laid out.
+write pins. Its detailed routing had run for an hour when it was stopped, in
+the second of its passes, to free the machine for the layout of
+``nyl_term``. The other units have not been laid out.
 
 5. Gate-level test
 ==================
