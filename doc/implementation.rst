@@ -160,6 +160,7 @@ design with extracted parasitics unless a stage is named.
 Unit            Stage reached              Setup, WC    Setup, BC    Hold, WC     Hold, BC     Unrouted   DRC
 ==============  =========================  ===========  ===========  ===========  ===========  =========  =====
 ``nyl_term``    routed, check passed       +1,262.8 ps  +1,533.6 ps  +35.3 ps     +37.2 ps     0          0
+``nyl_out``     routed, check passed       +692.6 ps    +879.9 ps    +22.6 ps     +5.4 ps      0          0
 ``nyl_banks``   stopped in detailed route  +361.7 ps    not timed    not timed    +9.3 ps      not known  3,682
 ``nyl_jobq``    failed in clock tree       met          not timed    not timed    -205.8 ps    all        none
 ==============  =========================  ===========  ===========  ===========  ===========  =========  =====
@@ -169,7 +170,7 @@ the worst over both corners. The figures of ``nyl_jobq`` are from the clock
 tree step, after hold repair.
 
 ``nyl_term`` has 1,511 cells and 194.3 um2 after routing, in 433 s of flow
-time. ``nyl_banks`` has 14,049 instances and 6,797.7 um2 (5,617.9 um2 of
+time. ``nyl_out`` has 3,048 cells and 413.9 um2 after routing, in 1,078 s. ``nyl_banks`` has 14,049 instances and 6,797.7 um2 (5,617.9 um2 of
 macros) after global routing, and its detailed routing had 3,682 violations
 after the first of its passes when it was stopped.
 
@@ -180,7 +181,8 @@ RSZ-0060 after 5,092 buffers. The layout of ``nyl_banks`` (20 macros) met
 setup and hold after global routing, with 2,306 hold buffers at the macro
 write pins. Its detailed routing had run for an hour when it was stopped, in
 the second of its passes, to free the machine for the layout of
-``nyl_term``. The other units have not been laid out.
+``nyl_term``. ``nyl_ingest``, ``nyl_code_table`` and ``nyl_sched`` have not
+been laid out, and ``nyl_jobq`` not again since its constraints changed.
 
 5. Gate-level test
 ==================
