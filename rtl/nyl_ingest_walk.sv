@@ -70,8 +70,7 @@ module nyl_ingest_walk
   // Stop at the table end as well, so a header that was never validated cannot hang the walk
   assign final_s0 = (last_s0 && layer_q == last_layer) || entry_q == EdgeW'(MaxEdges - 1);
 
-  // A hold stops the front stages up to the bank read. The table data stays
-  // at the memory output, because no new read is issued while held.
+  // A hold stops the front stages up to the bank read
   logic advance;
 
   assign advance = !ingest_walk_hold;
@@ -122,6 +121,35 @@ module nyl_ingest_walk
     end
   end
 
+  // The macro's read data is valid only in the cycle after the read, so it is
+  // captured then and taken from the capture when a hold delays the next stage.
+  logic          read_issued_q;
+  logic          table_perr_q;
+  nyl_ct_entry_t table_data_q;
+  logic          table_perr_s1;
+  nyl_ct_entry_t table_data_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_issued_q <= 1'b0;
+    end else begin
+      read_issued_q <= ingest_ct_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_perr_q <= 1'b0;
+      table_data_q <= '0;
+    end else if (read_issued_q) begin
+      table_perr_q <= ct_ingest_rd_perr;
+      table_data_q <= ct_ingest_rd_data;
+    end
+  end
+
+  assign table_perr_s1 = read_issued_q ? ct_ingest_rd_perr : table_perr_q;
+  assign table_data_s1 = read_issued_q ? ct_ingest_rd_data : table_data_q;
+
   logic              valid_s2;
   logic              first_s2;
   logic              last_s2;
@@ -142,9 +170,9 @@ module nyl_ingest_walk
       if (valid_s1) begin
         first_s2      <= first_s1;
         last_s2       <= last_s1;
-        table_perr_s2 <= ct_ingest_rd_perr;
-        column_s2     <= ct_ingest_rd_data.column;
-        shift_s2      <= ct_ingest_rd_data.shift;
+        table_perr_s2 <= table_perr_s1;
+        column_s2     <= table_data_s1.column;
+        shift_s2      <= table_data_s1.shift;
       end
     end
   end
