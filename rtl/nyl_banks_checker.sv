@@ -167,8 +167,9 @@ module nyl_banks_checker #(
   // The owner is followed from the hand-over events alone and compared with
   // the routing of nyl_banks, and lane 0 of every word is kept as its owners
   // last wrote it. The unit's routing, write data and the core's token ready
-  // are read by upward names, so this section needs no new ports. The proof in
-  // dv/formal covers every lane of a one-lane build and the frozen bit.
+  // are read by upward names, so this section needs no new ports. The proofs in
+  // dv/formal cover every lane and the frozen bit of a one-lane build and of a
+  // 64-lane build with two slices per bank.
   typedef enum logic [1:0] {
     TrackNone   = 2'd0,
     TrackIngest = 2'd1,
@@ -304,32 +305,35 @@ module nyl_banks_checker #(
       nyl_banks.owner[b].core == (track_owner_q[b] == TrackCore) &&
       nyl_banks.owner[b].out == (track_owner_q[b] == TrackOut));
 
-    a_track_write_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_wr_en[b][0] == ((track_owner_q[b] == TrackIngest && track_ingest_write[b]) ||
-                                 (track_owner_q[b] == TrackCore && track_core_write[b])));
+    // Every slice routes by its own copy of the owner
+    for (genvar s = 0; s < Slices; s++) begin : gen_slice
+      a_track_write_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_wr_en[b][s] == ((track_owner_q[b] == TrackIngest && track_ingest_write[b]) ||
+                                   (track_owner_q[b] == TrackCore && track_core_write[b])));
 
-    a_track_write_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_wr_en[b][0] |->
-      (track_owner_q[b] == TrackCore ?
-       nyl_banks.ram_wr_addr[b][0] == nyl_banks.core_banks_wr_addr &&
-       nyl_banks.ram_wr_mask[b] == nyl_banks.core_banks_wr_mask :
-       nyl_banks.ram_wr_addr[b][0] == nyl_banks.ingest_banks_wr_addr &&
-       nyl_banks.ram_wr_mask[b] == nyl_banks.ingest_banks_wr_mask));
+      a_track_write_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_wr_en[b][s] |->
+        (track_owner_q[b] == TrackCore ?
+         nyl_banks.ram_wr_addr[b][s] == nyl_banks.core_banks_wr_addr &&
+         nyl_banks.ram_wr_mask[b] == nyl_banks.core_banks_wr_mask :
+         nyl_banks.ram_wr_addr[b][s] == nyl_banks.ingest_banks_wr_addr &&
+         nyl_banks.ram_wr_mask[b] == nyl_banks.ingest_banks_wr_mask));
 
-    a_track_read_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_rd_en[b][0] |->
-      nyl_banks.ram_rd_addr[b][0] == (track_owner_q[b] == TrackCore ? nyl_banks.core_banks_rd_addr :
-                                   track_owner_q[b] == TrackOut ? nyl_banks.out_banks_rd_addr :
-                                   nyl_banks.ingest_banks_rd_addr));
+      a_track_read_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_rd_en[b][s] |->
+        nyl_banks.ram_rd_addr[b][s] == (track_owner_q[b] == TrackCore ? nyl_banks.core_banks_rd_addr :
+                                     track_owner_q[b] == TrackOut ? nyl_banks.out_banks_rd_addr :
+                                     nyl_banks.ingest_banks_rd_addr));
 
-    a_track_read_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_rd_en[b][0] == ((track_owner_q[b] == TrackIngest && track_ingest_read[b]) ||
-                                 (track_owner_q[b] == TrackCore && track_core_read[b]) ||
-                                 (track_owner_q[b] == TrackOut && track_out_read[b])));
+      a_track_read_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_rd_en[b][s] == ((track_owner_q[b] == TrackIngest && track_ingest_read[b]) ||
+                                   (track_owner_q[b] == TrackCore && track_core_read[b]) ||
+                                   (track_owner_q[b] == TrackOut && track_out_read[b])));
+    end
   end
 
   // A read of a known word returns it unless its parity flags a fault
