@@ -6,7 +6,7 @@ depth 14
 smtbmc yices
 
 [script]
-read_slang nyl_pkg.sv nyl_ram_parity.sv nyl_ram_1r1w.sv nyl_banks.sv nyl_banks_formal.sv --top nyl_banks_formal
+read_slang --allow-hierarchical-const nyl_pkg.sv nyl_ram_parity.sv nyl_ram_1r1w.sv nyl_banks.sv nyl_banks_formal.sv --top nyl_banks_formal
 prep -top nyl_banks_formal
 
 [files]

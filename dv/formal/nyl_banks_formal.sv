@@ -42,6 +42,10 @@ module nyl_banks_formal
 
   localparam int unsigned NumBanks = 2;
 
+  // Slicing of the unit, read with --allow-hierarchical-const
+  localparam int unsigned Slices = u_banks.Slices;
+  localparam int unsigned SliceLanes = u_banks.SliceLanes;
+
   typedef enum logic [1:0] {
     OwnerNone   = 2'd0,
     OwnerIngest = 2'd1,
@@ -291,9 +295,9 @@ module nyl_banks_formal
 
   // A read of the tracked column returns what the owners last wrote there,
   // so no write of another user and no lost write lies between
-  always_comb begin
-    if (rst_n) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    always_comb begin
+      if (rst_n) begin
         p_ingest_data :
         assert (!(ingest_tracked_q && ingest_known_q[lane]) ||
                 banks_ingest_rd_data[lane] == ingest_expect_q[lane]);
@@ -319,15 +323,18 @@ module nyl_banks_formal
 
   // The stored word matches, which makes the data properties inductive
   for (genvar b = 0; b < NumBanks; b++) begin : g_word
-    nyl_post_lane_t [Lanes-1:0] stored;
+    for (genvar s = 0; s < Slices; s++) begin : g_slice
+      nyl_post_lane_t [SliceLanes-1:0] stored;
 
-    assign stored = u_banks.gen_bank[b].u_ram.mem[column].data;
+      assign stored = u_banks.gen_bank[b].gen_slice[s].u_ram.mem[column][0].data;
 
-    always_comb begin
-      if (rst_n) begin
-        for (int unsigned lane = 0; lane < Lanes; lane++) begin
-          h_stored :
-          assert (!word_known_q[b][lane] || stored[lane] == word_q[b][lane]);
+      for (genvar lane = 0; lane < SliceLanes; lane++) begin : g_lane
+        always_comb begin
+          if (rst_n) begin
+            h_stored :
+            assert (!word_known_q[b][s*SliceLanes+lane] ||
+                    stored[lane] == word_q[b][s*SliceLanes+lane]);
+          end
         end
       end
     end
@@ -343,54 +350,71 @@ module nyl_banks_formal
     logic ingest_read;
     logic core_read;
     logic out_read;
-    logic ram_write;
-    logic ram_read;
 
     assign ingest_write = ingest_banks_wr_en && ingest_banks_bank == 1'(b);
     assign core_write   = core_banks_wr_en && core_banks_bank == 1'(b);
     assign ingest_read  = ingest_banks_rd_en && ingest_banks_bank == 1'(b);
     assign core_read    = core_banks_rd_en && core_banks_bank == 1'(b);
     assign out_read     = out_banks_rd_en && out_banks_bank == 1'(b);
-    assign ram_write    = u_banks.ram_wr_en[b];
-    assign ram_read     = u_banks.ram_rd_en[b];
 
+    // One owner, and it changes only at the hand-over events
     always_comb begin
       if (rst_n) begin
-        // One owner, and it changes only at the hand-over events
         p_one_owner :
-        assert (2'(u_banks.owner_ingest[b]) + 2'(u_banks.owner_core[b]) + 2'(u_banks.owner_out[b]) <= 2'd1 &&
-                u_banks.owner_ingest[b] == (owner_q[b] == OwnerIngest) &&
-                u_banks.owner_core[b] == (owner_q[b] == OwnerCore) &&
-                u_banks.owner_out[b] == (owner_q[b] == OwnerOut));
+        assert (2'(u_banks.owner[b].ingest) + 2'(u_banks.owner[b].core) +
+                2'(u_banks.owner[b].out) <= 2'd1 &&
+                u_banks.owner[b].ingest == (owner_q[b] == OwnerIngest) &&
+                u_banks.owner[b].core == (owner_q[b] == OwnerCore) &&
+                u_banks.owner[b].out == (owner_q[b] == OwnerOut));
+      end
+    end
 
-        // Only the owner writes, and every write of the owner lands
-        p_write_owner :
-        assert (ram_write == ((owner_q[b] == OwnerIngest && ingest_write) ||
-                              (owner_q[b] == OwnerCore && core_write)));
+    // Every slice routes by its own copy of the owner
+    for (genvar s = 0; s < Slices; s++) begin : g_slice
+      logic ram_write;
+      logic ram_read;
 
-        p_write_ingest_port :
-        assert (!(ram_write && owner_q[b] == OwnerIngest) ||
-                (u_banks.ram_wr_addr[b] == ingest_banks_wr_addr &&
-                 u_banks.ram_wr_mask[b] == ingest_banks_wr_mask &&
-                 u_banks.ram_wr_lanes[b] == ingest_banks_wr_data));
+      assign ram_write = u_banks.ram_wr_en[b][s];
+      assign ram_read  = u_banks.ram_rd_en[b][s];
 
-        p_write_core_port :
-        assert (!(ram_write && owner_q[b] == OwnerCore) ||
-                (u_banks.ram_wr_addr[b] == core_banks_wr_addr &&
-                 u_banks.ram_wr_mask[b] == core_banks_wr_mask &&
-                 u_banks.ram_wr_lanes[b] == core_banks_wr_data));
+      always_comb begin
+        if (rst_n) begin
+          p_slice_owner :
+          assert (u_banks.slice_owner_q[b][s] == u_banks.owner[b]);
 
-        // Only the owner reads, at its own address
-        p_read_owner :
-        assert (ram_read == ((owner_q[b] == OwnerIngest && ingest_read) ||
-                             (owner_q[b] == OwnerCore && core_read) ||
-                             (owner_q[b] == OwnerOut && out_read)));
+          // Only the owner writes, and every write of the owner lands
+          p_write_owner :
+          assert (ram_write == ((owner_q[b] == OwnerIngest && ingest_write) ||
+                                (owner_q[b] == OwnerCore && core_write)));
 
-        p_read_port :
-        assert (!ram_read ||
-                u_banks.ram_rd_addr[b] == (owner_q[b] == OwnerCore ? core_banks_rd_addr :
-                                           owner_q[b] == OwnerOut ? out_banks_rd_addr :
-                                                                    ingest_banks_rd_addr));
+          p_write_ingest_port :
+          assert (!(ram_write && owner_q[b] == OwnerIngest) ||
+                  (u_banks.ram_wr_addr[b][s] == ingest_banks_wr_addr &&
+                   u_banks.ram_wr_mask[b][s*SliceLanes+:SliceLanes] ==
+                   ingest_banks_wr_mask[s*SliceLanes+:SliceLanes] &&
+                   u_banks.ram_wr_lanes[b][s*SliceLanes+:SliceLanes] ==
+                   ingest_banks_wr_data[s*SliceLanes+:SliceLanes]));
+
+          p_write_core_port :
+          assert (!(ram_write && owner_q[b] == OwnerCore) ||
+                  (u_banks.ram_wr_addr[b][s] == core_banks_wr_addr &&
+                   u_banks.ram_wr_mask[b][s*SliceLanes+:SliceLanes] ==
+                   core_banks_wr_mask[s*SliceLanes+:SliceLanes] &&
+                   u_banks.ram_wr_lanes[b][s*SliceLanes+:SliceLanes] ==
+                   core_banks_wr_data[s*SliceLanes+:SliceLanes]));
+
+          // Only the owner reads, at its own address
+          p_read_owner :
+          assert (ram_read == ((owner_q[b] == OwnerIngest && ingest_read) ||
+                               (owner_q[b] == OwnerCore && core_read) ||
+                               (owner_q[b] == OwnerOut && out_read)));
+
+          p_read_port :
+          assert (!ram_read ||
+                  u_banks.ram_rd_addr[b][s] == (owner_q[b] == OwnerCore ? core_banks_rd_addr :
+                                                owner_q[b] == OwnerOut ? out_banks_rd_addr :
+                                                                         ingest_banks_rd_addr));
+        end
       end
     end
   end
@@ -402,17 +426,17 @@ module nyl_banks_formal
       p_ingest_return :
       assert (!ingest_read_valid_q ||
               (banks_ingest_rd_data == u_banks.ram_rd_lanes[ingest_read_bank_q] &&
-               banks_ingest_rd_perr == u_banks.ram_rd_perr[ingest_read_bank_q]));
+               banks_ingest_rd_perr == |u_banks.ram_rd_perr[ingest_read_bank_q]));
 
       p_core_return :
       assert (!core_read_valid_q ||
               (banks_core_rd_data == u_banks.ram_rd_lanes[core_read_bank_q] &&
-               banks_core_rd_perr == u_banks.ram_rd_perr[core_read_bank_q]));
+               banks_core_rd_perr == |u_banks.ram_rd_perr[core_read_bank_q]));
 
       p_out_return :
       assert (!out_read_valid_q ||
               (banks_out_rd_data == u_banks.ram_rd_lanes[out_read_bank_q] &&
-               banks_out_rd_perr == u_banks.ram_rd_perr[out_read_bank_q]));
+               banks_out_rd_perr == |u_banks.ram_rd_perr[out_read_bank_q]));
     end
   end
 
