@@ -4,10 +4,13 @@
 # =============================================================================
 
 FORMAL_DIR    := $(BUILD)/formal
-FORMAL_PROOFS := jobq banks sched sched_small sched_stop out \
+FORMAL_PROOFS := banks_slices jobq banks sched sched_small sched_stop out \
                  jobq_cover banks_cover sched_cover out_cover
 FORMAL_TOOLS  := sby yosys yosys-smtbmc yosys-abc yices-smt2
 FORMAL_TIMEOUT ?= 600
+
+# The two-slice bank proof needs about seven minutes on an idle core
+FORMAL_TIMEOUT_banks_slices ?= 1500
 
 .PHONY: formal check-formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -24,7 +27,7 @@ check-formal-tools:
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: check-formal-tools
 	mkdir -p $(FORMAL_DIR)
 	rm -rf $(FORMAL_DIR)/$*
-	@cd $(ROOT) && { timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* dv/formal/nyl_$*.sby \
+	@cd $(ROOT) && { timeout $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) sby -f -d $(FORMAL_DIR)/$* dv/formal/nyl_$*.sby \
 	  > $(FORMAL_DIR)/$*.log 2>&1 && status=0 || status=$$?; \
 	  grep -E "summary: (engine|successful|Elapsed clock)|DONE" $(FORMAL_DIR)/$*.log \
 	    | sed -e "s/^SBY [0-9:]* //"; \
