@@ -790,27 +790,30 @@ that fails, ends undecided or cannot run fails ``make formal``.
 ----------
 
 The proofs are given in the table below. Runtimes are wall times of one
-``make -j8 formal`` run, with the proofs running alongside each other on a
-shared 8-core machine whose load average was about 21 to 25.
+``make -j2 formal`` run, with two proofs running alongside each other on a
+shared 8-core machine whose load average was about 10.
 
-======================  ==============================  =============  ======================  =========
-Target                  Unit and size                   Engine         Result                  Runtime
-======================  ==============================  =============  ======================  =========
-``formal-jobq``         ``nyl_jobq``, 16 slots, one     smtbmc, yices  k-induction, depth 4    159 s
-                        tracked tag
-``formal-banks``        ``nyl_banks``, one lane, one    smtbmc, yices  k-induction, depth 2    7 s
-                        tracked column
-``formal-sched``        ``nyl_sched`` with a timing     smtbmc, yices  k-induction, depth 6    185 s
-                        model of ``nyl_cnu``, up to 4
-                        layers of up to 4 entries over
-                        4 columns, one tracked column
-``formal-sched_small``  As above, up to 2 layers of up  smtbmc, yices  k-induction, depth 6    110 s
-                        to 2 entries over 2 columns
-``formal-sched_stop``   Stop bound at the size of       smtbmc, yices  k-induction, depth 18   156 s
-                        ``formal-sched_small``
-``formal-out``          ``nyl_out``, 32 lanes, codes    abc pdr        Proven (PDR)            97 s
-                        of up to 3 information columns
-======================  ==============================  =============  ======================  =========
+========================  ==============================  =============  ======================  =========
+Target                    Unit and size                   Engine         Result                  Runtime
+========================  ==============================  =============  ======================  =========
+``formal-jobq``           ``nyl_jobq``, 16 slots, one     smtbmc, yices  k-induction, depth 4    116 s
+                          tracked tag
+``formal-banks``          ``nyl_banks``, one lane, one    smtbmc, yices  k-induction, depth 2    2 s
+                          tracked column
+``formal-banks_slices``   ``nyl_banks``, 64 lanes in two  smtbmc, yices  k-induction, depth 2    593 s
+                          slices per bank, one tracked
+                          column
+``formal-sched``          ``nyl_sched`` with a timing     smtbmc, yices  k-induction, depth 6    110 s
+                          model of ``nyl_cnu``, up to 4
+                          layers of up to 4 entries over
+                          4 columns, one tracked column
+``formal-sched_small``    As above, up to 2 layers of up  smtbmc, yices  k-induction, depth 6    32 s
+                          to 2 entries over 2 columns
+``formal-sched_stop``     Stop bound at the size of       smtbmc, yices  k-induction, depth 18   84 s
+                          ``formal-sched_small``
+``formal-out``            ``nyl_out``, 32 lanes, codes    abc pdr        Proven (PDR)            34 s
+                          of up to 3 information columns
+========================  ==============================  =============  ======================  =========
 
 Each harness also holds cover statements (``c_*``), run by a cover target
 of the same name with the suffix ``_cover``, so that a proof whose
@@ -820,12 +823,23 @@ output read of a written word after two hand-overs (step 5), a scoreboard
 stall with the tracked column outstanding and a stop that reaches the
 hand-over (steps 7 and 20 at the small scheduler size), and a close beat,
 a TLAST beat with the pass flag and a SUCCESS record (steps 6 to 9). The
-cover targets took 41 s (jobq), 5 s (banks), 41 s (sched) and 20 s (out)
+cover targets took 18 s (jobq), 1 s (banks), 13 s (sched) and 5 s (out)
 in the same run.
 
 The unit sizes are fixed by the package where the unit allows no other.
 ``nyl_jobq`` keeps its 16 slots and 256 tags, and ``nyl_banks`` its 152
-words per bank. The scheduler proof reads free columns and shifts on every
+words per bank.
+
+A bank of ``nyl_banks`` is built from slices of 32 lanes (64 without early
+decision), each with its own RAM wrapper and its own registered copy of the
+bank owner, which selects the slice's enables and addresses. A one-lane build
+has one slice per bank, so ``formal-banks_slices`` repeats the proof at 64
+lanes, the smallest size with two slices per bank. Every routing property is
+proven for each slice of each bank, and the data properties for every lane,
+so a slice that routed by a stale or another slice's owner copy would fail.
+The 64-lane proof takes several minutes and has its own time-out of 1,500 s
+in ``dv/formal/formal.mk``. Its assumptions are those of ``formal-banks``,
+which its cover run reaches at one lane, so it has no cover target. The scheduler proof reads free columns and shifts on every
 table read, so it covers every code table of that shape in which the
 columns of a layer are distinct.
 
@@ -848,10 +862,12 @@ Property                   Checker assertion               Rule
                                                            ahead of it are popped
 ``p_one_owner``            ``a_track_one_owner``           Each bank has at most one owner, the one named by the
                                                            hand-over events
-``p_write_owner``          ``a_track_write_owner``         A bank is written exactly when its owner writes it
+``p_slice_owner``          ``a_slice_owner``               Every slice's copy of the owner equals the bank owner
+``p_write_owner``          ``a_track_write_owner``         Every slice of a bank is written exactly when its owner
+                                                           writes the bank
 ``p_write_*_port``         ``a_track_write_port``          The write carries the owner's address, mask and data
-``p_read_owner``,          ``a_track_read_owner``,         A bank is read exactly when its owner reads it, at the
-``p_read_port``            ``a_track_read_port``           owner's address
+``p_read_owner``,          ``a_track_read_owner``,         Every slice of a bank is read exactly when its owner
+``p_read_port``            ``a_track_read_port``           reads the bank, at the owner's address
 ``p_*_return``,            ``a_track_*_data``              A read returns the word its owners last wrote, also when
 ``p_*_data``                                               the bank is handed on in the cycle of the read
 ``p_raw``                  ``a_track_raw``                 No read issues while a write of another layer visit to its
@@ -929,7 +945,12 @@ The following are not covered by the proofs:
   checked in simulation for every code at the frame's beats plus five ready
   cycles.
 * The simulation form of the bank data rule compares lane 0 and the
-  posterior only. The proof covers the frozen bit of a one-lane build.
+  posterior only. The proofs cover every lane and the frozen bit of the
+  one-lane and 64-lane builds. The routing assertions of the checker are
+  checked for every slice.
+* Two banks can be loading at once, and the bank proof leaves the bank that
+  ``nyl_ingest`` writes free. The rule that its writes go to the newer claim
+  (``a_one_loading``) is asserted in simulation only.
 
 6.4 Running
 -----------
@@ -937,8 +958,10 @@ The following are not covered by the proofs:
 ``make formal`` runs every proof, and ``make formal-<proof>`` runs one (for
 example ``make formal-sched``). Each proof runs in
 ``build/formal/<proof>`` and logs to ``build/formal/<proof>.log``. A proof
-passes only when ``sby`` exits cleanly and reports PASS. ``make -j8 formal``
-took 189 s of wall time on the shared machine, cover targets included.
+passes only when ``sby`` exits cleanly and reports PASS. ``make -j2 formal``
+took 595 s of wall time on the shared machine, cover targets included. The
+64-lane bank proof is listed first, so it starts at once and sets the wall
+time.
 
 7. Mutants
 ==========
