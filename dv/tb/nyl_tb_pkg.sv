@@ -1575,6 +1575,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_reset.svh"
   `include "nyl_tb_tests_faults.svh"
   `include "nyl_tb_tests_soft.svh"
+  `include "nyl_tb_tests_cover.svh"
 
   // ===========================================================================
   // Test selection
@@ -1606,6 +1607,10 @@ package nyl_tb_pkg;
       "code_writes":    test_code_writes(env);
       "queue_traffic":  test_queue_traffic(env);
       "reset_control":  test_reset_control(env);
+      "abort_output":   test_abort_output(env);
+      "slot0_write":    test_slot0_write(env);
+      "parity_load":    test_parity_load(env);
+      "limit_max":      test_limit_max(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
