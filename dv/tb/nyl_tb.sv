@@ -172,10 +172,27 @@ module nyl_tb;
   cover property (@(posedge clk) disable iff (in_reset)
                   out_if.tvalid && out_if.tready && out_if.tlast && !out_if.tuser);
 
+  // The interface specification sets no gap between output frames, so this
+  // point asks for the next frame after a TLAST beat taken while the next
+  // job waits decoded, with the sink ready until its first beat is taken
+  logic next_frame_waiting_q;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      next_frame_waiting_q <= 1'b0;
+    end else if (out_if.tvalid && out_if.tready && out_if.tlast) begin
+      next_frame_waiting_q <= dut.core_out_tok_valid && dut.core_out_tok.loaded &&
+          (dut.core_out_tok.status == nyl_pkg::StSuccess ||
+           dut.core_out_tok.status == nyl_pkg::StLimit ||
+           dut.core_out_tok.status == nyl_pkg::StStall);
+    end else if (out_if.tvalid || !out_if.tready) begin
+      next_frame_waiting_q <= 1'b0;
+    end
+  end
+
   output_back_to_back_c :
   cover property (@(posedge clk) disable iff (in_reset)
-                  out_if.tvalid && out_if.tready && out_if.tlast ##1
-                  out_if.tvalid && out_if.tready);
+                  next_frame_waiting_q && out_if.tvalid && out_if.tready);
 
   apb_error_c :
   cover property (@(posedge clk) disable iff (in_reset)
