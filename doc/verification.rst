@@ -405,6 +405,38 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
      - Interface specification, section 6.6; design review cases 6 and 12;
        use case 5
      - default, minimal, reduced
+   * - ``abort_output``
+     - For every delay from 0 to 19 cycles, a frame holds its TLAST beat
+       while the next job decodes, the sink is then made always ready and
+       the next job is aborted after the delay. The aborts meet the job with
+       its decoded token waiting, in OUTPUT before its first beat and while
+       its beats are taken. The outcome is judged as in ``abort_traffic``,
+       and the frame ahead matches the model.
+     - Interface specification, section 6.4; ``abort_cg`` output bins
+     - reduced
+   * - ``slot0_write``
+     - A job of slot 1 that the model runs to limit 100 decodes while code
+       slot 0 is written again (header, degrees and entries), with the job
+       seen in the core before and after the writes. The job and later jobs
+       on slot 0 match the model.
+     - Interface specification, section 6.5; ``code_write_cg`` slot 0
+     - reduced
+   * - ``parity_load``
+     - A frame is held halfway and a posterior bit of a loaded column is
+       flipped in both banks, first a data bit and then a parity bit. Each
+       job must complete PARITY_ERROR with the posterior bank's memory code
+       and no frame. Then a parity bit of every magnitude word is flipped in
+       the second or third iteration of a job that runs to its limit, which
+       must complete PARITY_ERROR with the magnitude memory's code. Two good
+       jobs must decode after every case.
+     - Interface specification, section 6.6; ``parity_cg`` load bins
+     - reduced
+   * - ``limit_max``
+     - Iteration limit 255 with stall window 0 on a codeword the model runs
+       to LIMIT at 255 iterations, at full input rate. Status, iteration
+       count, final count and frame match the model.
+     - Interface specification, section 4.2 (limit field range)
+     - reduced
 
 3.1 Fault hooks
 ---------------
@@ -413,9 +445,11 @@ Every memory wrapper has the simulation function ``fault_flip(addr,
 bit_index)``, described in the microarchitecture specification, section 2.
 The test queues flips in ``fault_requests`` of ``nyl_tb_pkg``, and ``nyl_tb``
 applies them on the falling clock edge, so no read or write of the same cycle
-races a flip. Every flipped bit is a data bit. It lies below eight times the
-lane count in the posterior banks, below the lane count in the other lane
-memories and below bit 16 in the code tables. The instances reached from
+races a flip. A data bit lies below eight times the lane count in the
+posterior banks, below the lane count in the other lane memories and below
+bit 16 in the code tables. The ``parity_load`` test also flips parity bits,
+which follow the data of every lane (one per lane in the posterior banks, one
+per eight lanes in the magnitude memory). The instances reached from
 ``nyl_tb`` are given in the table below. On a macro-mapped array the wrapper
 passes the flip to the tile and row that hold the bit, and the tile applies it
 in the same time step.
@@ -450,7 +484,9 @@ Cover point                  Event
 ``output_last_held_c``       Output TLAST beat shown while ``m_axis_tready`` is low
 ``output_pass_c``            Frame taken with the pass flag set
 ``output_fail_c``            Frame taken with the pass flag clear
-``output_back_to_back_c``    A frame starts in the cycle after the previous TLAST
+``output_back_to_back_c``    First beat of a frame taken after a TLAST beat taken
+                             while the next job waited decoded, with
+                             ``m_axis_tready`` high in every cycle between
 ``apb_error_c``              Transfer completed with ``pslverr``
 ``apb_wait_c``               Access phase with ``pready`` low
 ``irq_rise_c``               ``irq`` rises
