@@ -925,7 +925,9 @@ target. The points not hit are the ``return`` arms described in 4.1, the
 fault hook arm that flips a parity bit rather than a data bit (in both RAM
 wrappers), the iteration counter of ``nyl_sched`` held at 255, and the
 ABORTED status that ``nyl_out`` gives a decoded job whose abort flag is set
-while its token waits for the previous frame to finish streaming.
+while its token waits for the previous frame to finish streaming. The
+``parity_load``, ``limit_max`` and ``abort_output`` tests were added for these
+points and are not yet counted in the figures below.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded
@@ -960,15 +962,18 @@ below with the test expected to reach them.
 ================================  ==========================================================
 Cover point                       Expected from
 ================================  ==========================================================
-``abort_cg`` output, no beat      ``abort_traffic`` (abort between the core's token
-                                  hand-over and the first beat)
-``abort_cg`` output, streaming    ``abort_traffic`` (abort while beats are taken)
-``code_write_cg`` slots 0 and 3   ``code_writes``
-``parity_cg`` load, posterior     None yet. It needs a bank fault between a column's load
-                                  and the initial syndrome walk, added to ``parity``
-``output_back_to_back_c``         None. ``nyl_out`` passes through its complete and idle
-                                  phases after a TLAST beat, so the next frame cannot start
-                                  in the following cycle
+``abort_cg`` output, no beat      ``abort_output`` (abort swept over the cycles after the
+                                  frame ahead is released)
+``abort_cg`` output, streaming    ``abort_output``
+``code_write_cg`` slot 0          ``slot0_write``
+``code_write_cg`` slot 3          ``code_writes``
+``parity_cg`` load, posterior     ``parity_load`` (bank fault between a column's load and
+                                  the initial syndrome walk)
+``output_back_to_back_c``         ``abort_output``. The point was first written as a frame
+                                  starting in the cycle after a TLAST beat, which the
+                                  interface specification does not promise. It now asks
+                                  for the next frame after a TLAST beat taken while the
+                                  next job waits decoded, with the sink ready throughout
 ================================  ==========================================================
 
 ``make formal`` runs every proof, and ``make formal-<proof>`` runs one (for
