@@ -420,7 +420,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        seen in the core before and after the writes. The job and later jobs
        on slot 0 match the model.
      - Interface specification, section 6.5; ``code_write_cg`` slot 0
-     - reduced
+     - minimal, reduced
    * - ``parity_load``
      - A frame is held halfway and a posterior bit of a loaded column is
        flipped in both banks, first a data bit and then a parity bit. Each
@@ -430,7 +430,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        must complete PARITY_ERROR with the magnitude memory's code. Two good
        jobs must decode after every case.
      - Interface specification, section 6.6; ``parity_cg`` load bins
-     - reduced
+     - minimal, reduced
    * - ``limit_max``
      - Iteration limit 255 with stall window 0 on a codeword the model runs
        to LIMIT at 255 iterations, at full input rate. Status, iteration
