@@ -298,38 +298,44 @@ module nyl_banks_checker #(
   for (genvar b = 0; b < 2; b++) begin : gen_track
     a_track_one_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (2'(nyl_banks.owner_ingest[b]) + 2'(nyl_banks.owner_core[b]) +
-       2'(nyl_banks.owner_out[b])) <= 2'd1 &&
-      nyl_banks.owner_ingest[b] == (track_owner_q[b] == TrackIngest) &&
-      nyl_banks.owner_core[b] == (track_owner_q[b] == TrackCore) &&
-      nyl_banks.owner_out[b] == (track_owner_q[b] == TrackOut));
+      (2'(nyl_banks.owner[b].ingest) + 2'(nyl_banks.owner[b].core) +
+       2'(nyl_banks.owner[b].out)) <= 2'd1 &&
+      nyl_banks.owner[b].ingest == (track_owner_q[b] == TrackIngest) &&
+      nyl_banks.owner[b].core == (track_owner_q[b] == TrackCore) &&
+      nyl_banks.owner[b].out == (track_owner_q[b] == TrackOut));
 
-    a_track_write_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_wr_en[b] == ((track_owner_q[b] == TrackIngest && track_ingest_write[b]) ||
-                                 (track_owner_q[b] == TrackCore && track_core_write[b])));
+    // Every slice follows the tracked owner
+    for (genvar s = 0; s < Slices; s++) begin : gen_slice
+      a_track_write_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_wr_en[b][s] ==
+          ((track_owner_q[b] == TrackIngest && track_ingest_write[b]) ||
+           (track_owner_q[b] == TrackCore && track_core_write[b])));
 
-    a_track_write_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_wr_en[b] |->
-      (track_owner_q[b] == TrackCore ?
-       nyl_banks.ram_wr_addr[b] == nyl_banks.core_banks_wr_addr &&
-       nyl_banks.ram_wr_mask[b] == nyl_banks.core_banks_wr_mask :
-       nyl_banks.ram_wr_addr[b] == nyl_banks.ingest_banks_wr_addr &&
-       nyl_banks.ram_wr_mask[b] == nyl_banks.ingest_banks_wr_mask));
+      a_track_write_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_wr_en[b][s] |->
+        (track_owner_q[b] == TrackCore ?
+         nyl_banks.ram_wr_addr[b][s] == nyl_banks.core_banks_wr_addr &&
+         nyl_banks.ram_wr_mask[b] == nyl_banks.core_banks_wr_mask :
+         nyl_banks.ram_wr_addr[b][s] == nyl_banks.ingest_banks_wr_addr &&
+         nyl_banks.ram_wr_mask[b] == nyl_banks.ingest_banks_wr_mask));
 
-    a_track_read_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_rd_en[b] |->
-      nyl_banks.ram_rd_addr[b] == (track_owner_q[b] == TrackCore ? nyl_banks.core_banks_rd_addr :
-                                   track_owner_q[b] == TrackOut ? nyl_banks.out_banks_rd_addr :
-                                   nyl_banks.ingest_banks_rd_addr));
+      a_track_read_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_rd_en[b][s] |->
+        nyl_banks.ram_rd_addr[b][s] ==
+          (track_owner_q[b] == TrackCore ? nyl_banks.core_banks_rd_addr :
+           track_owner_q[b] == TrackOut ? nyl_banks.out_banks_rd_addr :
+           nyl_banks.ingest_banks_rd_addr));
 
-    a_track_read_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      nyl_banks.ram_rd_en[b] == ((track_owner_q[b] == TrackIngest && track_ingest_read[b]) ||
-                                 (track_owner_q[b] == TrackCore && track_core_read[b]) ||
-                                 (track_owner_q[b] == TrackOut && track_out_read[b])));
+      a_track_read_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nyl_banks.ram_rd_en[b][s] ==
+          ((track_owner_q[b] == TrackIngest && track_ingest_read[b]) ||
+           (track_owner_q[b] == TrackCore && track_core_read[b]) ||
+           (track_owner_q[b] == TrackOut && track_out_read[b])));
+    end
   end
 
   // A read of a known word returns it unless its parity flags a fault
