@@ -110,6 +110,16 @@ Cycle  Phase                       ``pready``  Block
 
 A read therefore returns the register as it stood in the setup phase of its
 transfer, and a transfer that follows a write sees all of the write's effects.
+
+The block starts a transfer in the first cycle out of reset in which ``psel``
+is high and no transfer is in progress, and takes that cycle as the setup
+phase whatever ``penable`` shows. A transfer whose setup phase, or part of
+whose access phase, falls while the logic is in reset is therefore completed
+after reset with one setup cycle and one wait state, and its write takes
+effect on the reset state. The same holds for a transfer that is in progress
+when reset is asserted: reset undoes whatever its first access cycle did, and
+when ``psel`` is still high after reset the transfer is completed again from
+a new setup cycle.
 ``pslverr`` is low in every cycle except the last cycle of a refused transfer.
 The access types used below are RO (read only), RW (read and write), WO (write
 only, reads return zero), W1C (write one to clear) and WA (write action, the
@@ -462,7 +472,8 @@ its TLAST beat, so the next frame starts clean.
 
 Between frames, ``s_axis_tready`` is low while no job is waiting, except that
 a frame whose first beat carries a fenced tag is accepted and discarded at any
-time. The beats of a frame that has started are always accepted. A discarded
+time. Once its first beat has been matched or its discard has started, the
+beats of a frame are accepted without wait states. A discarded
 frame with a fenced tag also sets ``UNKNOWN_FRAME``, which firmware that
 fenced the tag can expect.
 
@@ -470,7 +481,9 @@ fenced the tag can expect.
 --------------
 
 A tag is fenced when its job ends before its frame began: the job is aborted
-while QUEUED, or it completes INPUT_ERROR because a later frame arrived first.
+while QUEUED, or it is flushed because a later frame arrived first. A flushed
+job completes INPUT_ERROR, also when an abort of the job has its access cycle
+in the cycle it is flushed or later, and its tag is fenced.
 The stale frame may still be in the channel, so a submit of a fenced tag is
 refused. The fence is cleared when a frame with that tag is discarded, or when
 firmware writes the tag to ``TAG_RELEASE`` after it has flushed the channel.
@@ -527,7 +540,8 @@ Two frames for one waiting tag                              The first loads the 
 Submit in the cycle a frame clears the tag's fence          Refused, ``SUBMIT_FENCED`` (fences as at cycle start)
 ``CODE_CFG`` write in the cycle the slot's last job ends    The completion is seen first, so the write is accepted
 Fence set and cleared for one tag in the same cycle         The tag stays fenced
-Abort of a QUEUED job in the cycle ``nyl_ingest`` takes it  Treated as LOADING, so the tag is not fenced
+Abort of a QUEUED job in the cycle its first beat loads it  Treated as LOADING, ABORTED, the tag is not fenced
+Abort of a QUEUED job in the cycle it is flushed            INPUT_ERROR, the tag stays fenced (section 6.3)
 ``TAG_RELEASE`` while the fenced job is still outstanding   The fence is removed
 ==========================================================  =========================================================
 
@@ -537,12 +551,16 @@ Abort of a QUEUED job in the cycle ``nyl_ingest`` takes it  Treated as LOADING, 
 Every memory word carries one parity bit per write granule, and parity is
 checked on every read whose data is used. A parity error ends the job that
 owns the data with PARITY_ERROR and records the failing memory in the
-completion record. A parity error in code table copy B fails the job being
-loaded. One in copy A, the sign memory, the magnitude memory, the Q FIFO or
+completion record. A parity error in code table copy B fails the job whose
+initial syndrome is being computed, which is the job whose frame has just
+ended, not the job whose frame is loading. One in copy A, the sign memory, the magnitude memory, the Q FIFO or
 the posterior bank held by the core fails the job being decoded, which stops
 at the next layer boundary. One in the bank being streamed closes the frame
 early. No parity error is raised on a word that was not written for its
-current use.
+current use. The initial syndrome is computed only for a job whose full frame
+was loaded, so a job that ends without its full frame (aborted while LOADING,
+or a frame of the wrong length) reads no bank word and completes ABORTED or
+INPUT_ERROR.
 
 7. Status codes
 ===============

@@ -1575,6 +1575,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_reset.svh"
   `include "nyl_tb_tests_faults.svh"
   `include "nyl_tb_tests_soft.svh"
+  `include "nyl_tb_tests_review.svh"
 
   // ===========================================================================
   // Test selection
@@ -1606,6 +1607,12 @@ package nyl_tb_pkg;
       "code_writes":    test_code_writes(env);
       "queue_traffic":  test_queue_traffic(env);
       "reset_control":  test_reset_control(env);
+      "abort_flush":    test_abort_flush(env);
+      "bank_turn":      test_bank_turn(env);
+      "abort_offered":  test_abort_offered(env);
+      "abort_walk":     test_abort_walk(env);
+      "partial_walk":   test_partial_walk(env);
+      "walk_parity":    test_walk_parity(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
