@@ -263,10 +263,15 @@ State        Meaning
              tag is looked up
 ===========  ====================================================================
 
-``s_axis_tready`` comes from a flop. Its next value is high in ``Load`` and
-``Discard``, and in ``Idle`` when the offered job is not aborted, no job is
-taken in the cycle, the next bank is free (or released in the cycle) and the
-load context is free. The first beat is compared with the offered job's tag,
+``s_axis_tready`` comes from a flop, and its next value is set by the next
+frame state. It is high when the next state is ``Load`` or ``Discard`` and low
+when it is ``Hold``. When the next state is ``Idle``, which includes the cycle
+in which a TLAST beat is accepted, it is high only when the offered job is not
+aborted, no job is taken in the cycle, the next bank is free (or released in
+the cycle) and the load context is free, or for the one cycle after a probe
+that starts a discard. A first beat that follows a TLAST beat at once is
+therefore only accepted into a FREE bank, and the checker asserts that every
+claim is of a FREE bank. The first beat is compared with the offered job's tag,
 which comes from ``nyl_jobq`` flops, in the cycle it is accepted. On a match
 the job is taken and the beat counted in that cycle, with its frame limits
 taken from the offered job, because the load context is only written at the

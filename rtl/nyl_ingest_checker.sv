@@ -258,6 +258,10 @@ module nyl_ingest_checker
     !in_frame_next && head_ready && bank_free_next |=> s_axis_tready)
   else $error("TREADY low between frames with a job waiting and a bank free");
 
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    ingest_banks_claim_valid |-> free_q[ingest_banks_claim_bank])
+  else $error("bank claimed while not FREE");
+
   // A first beat that names the waiting job takes it in its own cycle
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     beat_handshake && !in_frame_q && !armed_q && head_waiting && free_q[claim_expect_q]
