@@ -179,3 +179,107 @@ requirements. They are handled in the same way.
      - Scheduler unit test (random tables that repeat a column in a row, and
        copy A parity stops at every layer position); top-level copy A fault
        injection in ``parity``
+
+4. Review of the input, APB, bank and code table changes
+========================================================
+
+The cases below came from a reading of the specification after the
+back-to-back input path, the registered APB response, the sliced posterior
+banks and the packed code tables were added. Cases 13 to 20 and 22 were
+worked through the RTL, and those with a test in the last column are shown by
+a directed top-level test. Case 21 and the cases marked open have not been
+finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - A held first beat names a later job, so the job ahead is flushed with
+       INPUT_ERROR, and an ABORT of that job has its access cycle in the same
+       cycle. The specification treated this abort as one in LOADING, so the
+       tag would not be fenced and its late frame could match a resubmitted
+       job with another page.
+     - high
+     - None in the RTL, which fences the tag of a flushed job whatever the
+       abort does. The specification now gives the outcome: INPUT_ERROR when
+       the access cycle is in or after the flush cycle, ABORTED before it,
+       and the tag fenced in both cases.
+     - ``abort_flush`` (abort swept from four cycles before to four after
+       the held beat, fenced resubmit, late frame discarded)
+   * - 14
+     - The specification raised ``s_axis_tready`` in ``Load`` and
+       ``Discard`` with no exception for the cycle the TLAST beat is
+       accepted, so the next first beat could be taken into a bank that is
+       not FREE.
+     - high
+     - None in the RTL, which sets the next value from the next frame state.
+       The text now says so, and the checker asserts that only a FREE bank
+       is claimed.
+     - ``bank_turn`` (three back-to-back frames behind a job decoding to a
+       high limit, directly and behind an unknown frame)
+   * - 15
+     - The specification failed "the job being loaded" on a copy B parity
+       error, but copy B is read by the initial syndrome walk of the job
+       whose frame has just ended.
+     - high
+     - None in the RTL, which fails the walk job. The text now names that
+       job.
+     - Open, directed test not yet run
+   * - 16
+     - An ABORT of the offered job lands in the cycle before its first beat,
+       while ``s_axis_tready`` is already high, so the beat might load an
+       aborted and fenced job.
+     - medium
+     - None in the RTL, because the match requires the offered job's abort
+       flag clear. A beat accepted after the access cycle is held and its
+       frame discarded with ``UNKNOWN_FRAME``, and one accepted in that cycle
+       loads the job, which then ends ABORTED in LOADING.
+     - Open, directed test not yet run
+   * - 17
+     - A probe of a waiting first beat could act on a TID register that
+       follows non-first beats or idle cycles.
+     - medium
+     - None in the RTL. The probe acts only when the same beat waited in the
+       previous cycle, and the TID register loads only between frames.
+     - Open, no directed test yet
+   * - 18
+     - The job in the walk context is aborted while the next frame loads.
+     - medium
+     - None in the RTL. The abort acts on the token of the walk job and
+       never on the load context.
+     - Open, directed test not yet run
+   * - 19
+     - A walk over a partly written bank reads words that were never written
+       and, because the macro models start random, raises PARITY_ERROR.
+     - medium
+     - None in the RTL, which starts the walk only for a job whose full
+       frame loaded. The specification now says so.
+     - Open, directed test not yet run
+   * - 20
+     - An APB transfer whose setup phase falls in the last reset cycles, or
+       that reset interrupts, had no stated outcome.
+     - medium
+     - The register map section states that the block starts a transfer in
+       the first cycle out of reset in which ``psel`` is high and no
+       transfer is in progress. The RTL was read and follows it.
+     - Open, no directed test yet
+   * - 21
+     - Code table entries inside the degree sum that were never written hold
+       random data, and a column at or above the code's column count might
+       hang the scoreboard or address outside a bank.
+     - medium
+     - Open, not yet worked through the RTL.
+     - Open
+   * - 22
+     - Frame matching said the beats of a started frame are always accepted,
+       which conflicts with ``s_axis_tready`` low during ``Hold``.
+     - low
+     - Text only. Beats are accepted without wait states once the first beat
+       has been matched or its discard has started.
+     - None needed
