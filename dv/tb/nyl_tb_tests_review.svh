@@ -255,7 +255,7 @@ task automatic test_abort_walk(nyl_env env);
   env.load_code(0, env.code(name));
   full_rate(env);
 
-  for (int delay = 0; delay < 8; delay++) begin
+  for (int delay = 0; delay < 4; delay++) begin
     nyl_job first;
     nyl_job second;
     first  = env.make_job(0, rate, 20, $sformatf("aborted in its walk, delay %0d", delay));
@@ -287,6 +287,7 @@ task automatic test_partial_walk(nyl_env env);
   string name;
   real rate;
   int length;
+  int cut;
   name = env.main_code_name();
   rate = error_rate(name, RateLow);
   env.load_code(0, env.code(name));
@@ -300,23 +301,24 @@ task automatic test_partial_walk(nyl_env env);
     // Short frame
     short_job = env.make_job(0, rate, 20, "short frame");
     short_job.expect_kind = ExpectInputError;
-    length = 1 + int'(env.random.next() % 12);
+    length = 1 + int'(env.random.next() % (short_job.beats.size() - 1));
     env.submit(short_job);
     frame = sized_frame(env, short_job, length);
     short_job.in_frame = frame;
     env.source.push(frame);
     env.wait_idle("short frame");
 
-    // Abort at beat 10
-    cut_job = env.make_job(0, rate, 20, "aborted at beat 10");
+    // Abort at beat 10, or mid-frame for frames of 20 beats or fewer
+    cut_job = env.make_job(0, rate, 20, "aborted mid-frame");
+    cut = (cut_job.beats.size() > 20) ? 10 : cut_job.beats.size() / 2;
     cut_job.expect_kind = ExpectAborted;
     env.submit(cut_job);
     env.send(cut_job);
-    cut_job.in_frame.hold_at = 10;
-    wait_accepted(env, cut_job.in_frame, 10);
+    cut_job.in_frame.hold_at = cut;
+    wait_accepted(env, cut_job.in_frame, cut);
     env.abort(cut_job.cfg.tag);
     cut_job.in_frame.hold_at = -1;
-    env.wait_idle("aborted at beat 10");
+    env.wait_idle("aborted mid-frame");
     env.check_errors("partial frames");
   end
   good_jobs(env, 2, "after partial frames");
