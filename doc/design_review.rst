@@ -230,7 +230,7 @@ finished.
      - high
      - None in the RTL, which fails the walk job. The text now names that
        job.
-     - Open, directed test not yet run
+     - ``walk_parity``
    * - 16
      - An ABORT of the offered job lands in the cycle before its first beat,
        while ``s_axis_tready`` is already high, so the beat might load an
@@ -240,7 +240,7 @@ finished.
        flag clear. A beat accepted after the access cycle is held and its
        frame discarded with ``UNKNOWN_FRAME``, and one accepted in that cycle
        loads the job, which then ends ABORTED in LOADING.
-     - Open, directed test not yet run
+     - ``abort_offered`` (known failure: the sweep does not yet reach a beat two cycles after the abort)
    * - 17
      - A probe of a waiting first beat could act on a TID register that
        follows non-first beats or idle cycles.
@@ -253,14 +253,14 @@ finished.
      - medium
      - None in the RTL. The abort acts on the token of the walk job and
        never on the load context.
-     - Open, directed test not yet run
+     - ``abort_walk``
    * - 19
      - A walk over a partly written bank reads words that were never written
        and, because the macro models start random, raises PARITY_ERROR.
      - medium
      - None in the RTL, which starts the walk only for a job whose full
        frame loaded. The specification now says so.
-     - Open, directed test not yet run
+     - ``partial_walk``
    * - 20
      - An APB transfer whose setup phase falls in the last reset cycles, or
        that reset interrupts, had no stated outcome.
