@@ -1576,6 +1576,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_faults.svh"
   `include "nyl_tb_tests_soft.svh"
   `include "nyl_tb_tests_cover.svh"
+  `include "nyl_tb_tests_review.svh"
 
   // ===========================================================================
   // Test selection
@@ -1611,6 +1612,12 @@ package nyl_tb_pkg;
       "slot0_write":    test_slot0_write(env);
       "parity_load":    test_parity_load(env);
       "limit_max":      test_limit_max(env);
+      "abort_flush":    test_abort_flush(env);
+      "bank_turn":      test_bank_turn(env);
+      "abort_offered":  test_abort_offered(env);
+      "abort_walk":     test_abort_walk(env);
+      "partial_walk":   test_partial_walk(env);
+      "walk_parity":    test_walk_parity(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

@@ -31,10 +31,12 @@ completion record per job in an in-order completion queue.
 ## Features
 
 - Codes of up to 20 block rows, 152 block columns and 40 nonzeros per row,
-  four codes held at once and loaded at run time.
+  four codes held at once and loaded at run time. A default code (16 x 144,
+  rate 8/9) and a lower-rate code for worn blocks (20 x 148) are supplied.
 - 16-entry job queue with tags, in-order 16-entry completion queue, abort by
   tag or of all jobs, tag fences against stale frames.
 - Frames matched to jobs by tag, with framing errors reported per job.
+  Back-to-back frames load at full rate with no idle cycle.
 - Hard input and two- or three-plane soft input through an 8-entry LLR
   table per job.
 - Double-buffered posterior banks, so the next codeword loads while the
@@ -47,69 +49,85 @@ completion record per job in an in-order completion queue.
   iteration limit, stall detection and CRC-32 check. The pass flag is set
   only when the syndrome is zero and the CRC matches.
 - Parity on every memory word, with the failing memory in the completion
-  record.
+  record. Memories sit behind wrappers that map them to the ASAP7 register
+  file and SRAM macros, and simulation runs the same macro tiles.
 
 ## Documents
 
 | Document | Contents |
 | --- | --- |
 | `doc/interface.rst` | Ports, registers, streams, job rules, status codes |
-| `doc/algorithm.rst` | The fixed-point algorithm the reference model follows |
+| `doc/algorithm.rst` | The fixed-point algorithm the reference model follows, and the NAND page model |
 | `doc/microarchitecture.rst` | Units, memories, pipeline and internal interfaces |
-| `doc/design_review.rst` | Faults found in the plan and their fixes |
-| `doc/verification.rst` | Testbench and test plan |
+| `doc/design_review.rst` | Faults found in the plan and in later changes, with their fixes |
+| `doc/verification.rst` | Testbench, test plan, coverage, formal proofs and mutants |
+| `doc/implementation.rst` | Synthesis, layout and gate-level flow on ASAP7 |
 | `sw/nyl_regs.h` | Register header for firmware |
 
 ## Running the checks
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab` and `make test`. On eight cores a run on a clean clone took
-589 s.
+`make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
+@@CI_TIME@@
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make test` | Model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list` |
+| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list` |
+| `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs |
+| `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions` |
+| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
 | `make sim-run TEST=<name> SEED=<n> [CFG=<build>]` | One top-level test |
+| `make fer` | Soft-read frame error rates of the fixed-point model and a floating-point sum-product decoder, outside CI |
+| `make soft-accept` | 200 three-plane codewords through the RTL against the model, outside CI |
 | `make ed-measure`, `make ed-fer` | Early-decision write cut and frame error rates on the reference model, outside CI |
 | `make synth` | Full-size synthesis and static timing with the OpenROAD flow on ASAP7, outside CI |
-| `make pnr` | Layout of the reduced build with the same config and SDC, outside CI |
+| `make pnr` | Layout of every unit in turn from one config and SDC, outside CI |
+| `make gls` | Reset and register test of the reduced build's synthesized netlist in Icarus, outside CI |
 
 The shipped builds are `default` (Z = 256 with early decision and soft
 input), `no_ed`, `no_soft`, `minimal` (both options removed) and `reduced`
 (Z = 32). Lint and elaboration cover all five. The top-level tests run the
-`default`, `minimal` and `reduced` builds.
+`default`, `minimal` and `reduced` builds. The default and reduced builds
+simulate the memory macro tiles with the models in `dv/macros`, and the
+minimal build the flop arrays.
 
 ## Measured results
 
-The figures below were measured on the default code (16 x 144 block
+The decode figures below were measured on the default code (16 x 144 block
 columns, Z = 256, 544 circulants) with hard input, LLR table entries of +16
-and -16 and offset 1. Each names the make target that measured it.
+and -16 and offset 1, unless the row says otherwise. Each names the make
+target that measured it.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Cycles per codeword at the three-iteration point (raw BER 0.000914, model mean 2.96 iterations), input at full rate, output always ready | 1,552 | at most 2,300 | `make sim-run TEST=throughput SEED=1` |
-| Circulant-slot use, same run (`PERF_USEFUL` / `PERF_BUSY`) | 88.2 % | at least 85 % | `make sim-run TEST=throughput SEED=1` |
-| Steady-state iteration length of the default code | 584 cycles | | `make test-unit-sched` |
+| Cycles per codeword at the three-iteration point (raw BER 0.000914, model mean 2.96 iterations), input at full rate, output always ready | @@CPC@@ | at most 2,300 | `make sim-run TEST=throughput SEED=1` |
+| Circulant-slot use, same run (`PERF_USEFUL` / `PERF_BUSY`) | @@SLOT@@ | at least 85 % | `make sim-run TEST=throughput SEED=1` |
+| Input cycles lost between back-to-back frames, same run | @@LOST@@ | 0 | `make sim-run TEST=throughput SEED=1` |
+| Steady-state iteration length of the default code (lower-rate code) | 584 cycles (604 cycles) | | `make code-check` |
+| Fail-fast, LIMIT and STALL jobs at limits 1 to 20 on every code, worst share of the bound (limit x iteration length + 300 cycles, from the core taking the codeword to the visible completion record) | @@FF@@ | at most 1 | `make sim-run TEST=fail_fast SEED=13` |
 | Combined posterior and check-message write cut with early decision, thresholds 56, 80, 112, 127 (posterior 53.1 %, sign 17.0 %, magnitude 0 %) | 34.5 % | at least 30 % | `make ed-measure` |
 | Frame error rate with early decision over without, raw BER 0.000874 and limit 3 (4,000 codewords) | 0.99 | at most 1.2 | `make ed-fer` |
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
+| Three-plane soft read, SNR at a frame error rate of 10^-2 (2,000 codewords a point, limit 20): fixed-point model 6.273 dB, floating-point sum-product 6.207 dB | 0.066 dB gap | at most 0.25 dB | `make fer` |
+| RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
+| RTL line and branch coverage over the CI tests, checkers excluded | @@COV@@ | at least 90 % each | `make coverage` |
+| Test plan cover points hit | @@COVPTS@@ | all | `make coverage` |
+| Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | @@FORMAL@@ | all proven | `make formal` |
+| Mutants killed | @@MUT@@ | all but at most two waived | `make mutants` |
 
-The early-decision figures come from the reference model. The RTL matches the
-model bit for bit, including the three write counters, in the
+The early-decision and frame-error figures come from the reference model. The
+RTL matches the model bit for bit, including the three write counters, in the
 `early_decision` and `throughput` tests of `make test`.
 
-The synthesis figures below are for the full-size default build at one clock
-of 2,604 ps, timed on the synthesized netlist before placement.
+The implementation figures below are at one clock of 2,604 ps. Full-size
+synthesis is timed on the netlist before placement. The layout runs take one
+unit each, because the reduced top (about 94,000 cells) is over the 40,000
+cells that one run may take. `doc/implementation.rst` gives the details.
 
-| Figure | Measured | Target | Make target |
-| --- | --- | --- | --- |
-| Full-size synthesis (default build, ASAP7, OpenROAD flow): cells, area | 512,636 cells, 183,457 um2 (61,780 um2 of cells, 121,677 um2 of macros: 339 fakeregfile_128x64, 17 fakeram7_64x256) | | `make synth` |
-| Worst setup slack at the slow corner | -521.7 ps (posterior bank address mux to 80 macro pins) | at least 0 | `make synth` |
-| Worst logic-to-logic setup slack at the slow corner | +223.5 ps | at least 0 | `make synth` |
-| Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to macro write data) | at least 0 | `make synth` |
+@@IMPL@@
 
 ## Known issues
 
@@ -118,13 +136,4 @@ fails, or a weakness found in review, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Soft-read acceptance not yet run | The lower-rate code, the floating-point sum-product decoder and the 0.25 dB comparison over 2,000 codewords are not written yet. Two- and three-plane input is built and checked against the model by the `soft` test. |
-| Fail-fast bound checked on the default code only | The lower-rate code does not exist yet. The `fail_fast` test measures from the last input beat and its worst job used 0.991 of its bound, so the margin is thin. |
-| Coverage, formal and mutant targets not in CI | `make coverage`, `make formal` and `make mutants` are not written yet. |
-| `make synth` fails its slack check | The posterior bank address and enable, selected by the bank owner state, drive 80 macro pins through one unbuffered cell (-521.7 ps at the slow corner). Gate resizing alone on the netlist gives +372.7 ps worst, so the path needs buffering or a registered, duplicated select per bank. The -1.9 ps hold at the macro write pins comes before clock-tree hold repair. |
-| Layout not run to completion | `make pnr` on the reduced build stopped in clock-tree synthesis after 64 minutes. The reduced build is about 88,000 cells, because the job queue, scheduler and ingest logic do not shrink with Z, so layout must move to a smaller configuration or to unit-by-unit runs. |
-| `pslverr` misses timing after placement | On the reduced build the `paddr` to `pslverr` path misses by 29.5 ps at the slow corner with 30 % port budgets. It is combinational through the submit checks and should be registered. |
-| Each input frame starts two cycles late | `nyl_ingest` registers TID and then looks it up, so a 144-beat frame takes 146 cycles. Loading still hides behind decoding. |
-| Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
-| Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
-| Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
+@@KNOWN@@
