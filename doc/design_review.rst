@@ -185,7 +185,7 @@ requirements. They are handled in the same way.
 
 The cases below came from a reading of the specification after the
 back-to-back input path, the registered APB response, the sliced posterior
-banks and the packed code tables were added. Cases 13 to 20 and 22 were
+banks and the packed code tables were added. Cases 13 to 20, 22 and 23 were
 worked through the RTL, and those with a test in the last column are shown by
 a directed top-level test. Case 21 and the cases marked open have not been
 finished.
@@ -268,7 +268,9 @@ finished.
      - The register map section states that the block starts a transfer in
        the first cycle out of reset in which ``psel`` is high and no
        transfer is in progress. The RTL was read and follows it.
-     - Open, no directed test yet
+     - ``reset`` (the first APB read and the first input frame start from
+       two cycles before to three cycles after ``rst_n`` rises); a transfer
+       cut by reset has no directed test yet
    * - 21
      - Code table entries inside the degree sum that were never written hold
        random data, and a column at or above the code's column count might
@@ -283,3 +285,16 @@ finished.
      - Text only. Beats are accepted without wait states once the first beat
        has been matched or its discard has started.
      - None needed
+   * - 23
+     - The syndrome walk pauses in a cycle that writes a bank column and kept
+       the code table entry at the memory output meanwhile. The macro's read
+       data is valid only in the cycle after the read, so the entry read back
+       as random data and good jobs ended PARITY_ERROR on copy B. The flop
+       arrays hold their read data, which hid the case until the default and
+       reduced builds simulated the macro models.
+     - high
+     - The walk captures the table entry in the cycle after the read and
+       takes it from the capture when a pause delays the next stage.
+     - Every default and reduced top-level run (``reduced_smoke``,
+       ``framing``, ``parity``, ``slot0_write`` and ``parity_load`` failed
+       before the fix)
