@@ -29,6 +29,10 @@ module nyl_code_table
   // mask, so a copy needs 13 macro tiles rather than 25
   localparam int unsigned EntriesPerRow = 2;
 
+  // Each copy registers the write before its tiles, because the entry select
+  // would otherwise drive the mask pins of all 26 tiles from one net. The write
+  // lands one cycle later in both copies at once.
+
   // ===========================================================================
   // Address map
   // ===========================================================================
@@ -67,7 +71,8 @@ module nyl_code_table
       .Depth  (Depth),
       .Width  (EntryW),
       .Granule(EntryW),
-      .Pack   (EntriesPerRow)
+      .Pack   (EntriesPerRow),
+      .WrStage(1'b1)
   ) u_copy_a (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -89,7 +94,8 @@ module nyl_code_table
       .Depth  (Depth),
       .Width  (EntryW),
       .Granule(EntryW),
-      .Pack   (EntriesPerRow)
+      .Pack   (EntriesPerRow),
+      .WrStage(1'b1)
   ) u_copy_b (
       .clk    (clk),
       .rst_n  (rst_n),

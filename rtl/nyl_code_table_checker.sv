@@ -10,6 +10,8 @@ module nyl_code_table_checker
     input logic             rst_n,
     input logic             jobq_ct_wr_valid,
     input logic [EdgeW-1:0] jobq_ct_wr_entry,
+    input logic             copy_a_wr_en_q,
+    input logic             copy_b_wr_en_q,
     input logic             core_ct_rd_en,
     input logic [EdgeW-1:0] core_ct_rd_entry,
     input logic             ingest_ct_rd_en,
@@ -19,6 +21,10 @@ module nyl_code_table_checker
   a_write_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     jobq_ct_wr_valid |-> jobq_ct_wr_entry < EdgeW'(MaxEdges));
+
+  a_write_lands_in_both_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_a_wr_en_q == $past(jobq_ct_wr_valid) && copy_b_wr_en_q == $past(jobq_ct_wr_valid));
 
   a_core_read_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -35,6 +41,8 @@ bind nyl_code_table nyl_code_table_checker u_nyl_code_table_checker (
     .rst_n             (rst_n),
     .jobq_ct_wr_valid  (jobq_ct_wr_valid),
     .jobq_ct_wr_entry  (jobq_ct_wr_addr.entry),
+    .copy_a_wr_en_q    (u_copy_a.mem_wr_en),
+    .copy_b_wr_en_q    (u_copy_b.mem_wr_en),
     .core_ct_rd_en     (core_ct_rd_en),
     .core_ct_rd_entry  (core_ct_rd_addr.entry),
     .ingest_ct_rd_en   (ingest_ct_rd_en),

@@ -8,6 +8,7 @@ module nyl_ram_1r1w #(
     parameter int unsigned Width   = 64,
     parameter int unsigned Granule = 64,
     parameter int unsigned Pack    = 1,
+    parameter bit          WrStage = 1'b0,
     parameter int unsigned AddrW   = $clog2(Depth)
 ) (
     input  logic                     clk,
@@ -63,7 +64,6 @@ module nyl_ram_1r1w #(
   logic    [SlotSelW-1:0]               rd_slot;
 
   assign wr_word.data = wr_data;
-  assign wr_row_word = {Pack{wr_word}};
 
   assign wr_row = RowAddrW'(int'(wr_addr) >> SlotW);
   assign rd_row = RowAddrW'(int'(rd_addr) >> SlotW);
@@ -75,6 +75,60 @@ module nyl_ram_1r1w #(
       wr_row_mask[slot] = (wr_slot == SlotSelW'(slot)) ? wr_mask : '0;
     end
   end
+
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+
+  // With WrStage the write lands one cycle after the request, in the array and
+  // in every macro tile alike. The row and word are kept, so that two wrappers
+  // fed by the same request each drive their own tiles.
+  logic                                     mem_wr_en;
+  logic    [RowAddrW-1:0]                   mem_wr_row;
+  logic    [    Pack-1:0][Granules-1:0]     mem_wr_row_mask;
+  stored_t                                  mem_wr_word;
+
+  if (WrStage) begin : gen_wr_stage
+    logic                                   wr_en_q;
+    logic               [Pack-1:0][Granules-1:0] wr_row_mask_q;
+    (* keep *) logic    [RowAddrW-1:0]      wr_row_q;
+    (* keep *) stored_t                     wr_word_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_en_q       <= 1'b0;
+        wr_row_mask_q <= '0;
+      end else begin
+        wr_en_q <= wr_en;
+        if (wr_en) begin
+          wr_row_mask_q <= wr_row_mask;
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_row_q  <= '0;
+        wr_word_q <= '0;
+      end else if (wr_en) begin
+        wr_row_q  <= wr_row;
+        wr_word_q <= wr_word;
+      end
+    end
+
+    assign mem_wr_en       = wr_en_q;
+    assign mem_wr_row      = wr_row_q;
+    assign mem_wr_row_mask = wr_row_mask_q;
+    assign mem_wr_word     = wr_word_q;
+  end else begin : gen_no_wr_stage
+    assign mem_wr_en       = wr_en;
+    assign mem_wr_row      = wr_row;
+    assign mem_wr_row_mask = wr_row_mask;
+    assign mem_wr_word     = wr_word;
+  end
+
+  assign wr_row_word = {Pack{mem_wr_word}};
 
   // ===========================================================================
   // Word select
@@ -128,12 +182,12 @@ module nyl_ram_1r1w #(
 
   if (!UseMacro) begin : gen_flops
     always @(posedge clk) begin
-      if (wr_en) begin
+      if (mem_wr_en) begin
         for (int unsigned slot = 0; slot < Pack; slot++) begin
           for (int unsigned g = 0; g < Granules; g++) begin
-            if (wr_row_mask[slot][g]) begin
-              mem[wr_row][slot].data[g*Granule+:Granule] <= wr_row_word[slot].data[g*Granule+:Granule];
-              mem[wr_row][slot].parity[g] <= wr_row_word[slot].parity[g];
+            if (mem_wr_row_mask[slot][g]) begin
+              mem[mem_wr_row][slot].data[g*Granule+:Granule] <= wr_row_word[slot].data[g*Granule+:Granule];
+              mem[mem_wr_row][slot].parity[g] <= wr_row_word[slot].parity[g];
             end
           end
         end
@@ -175,26 +229,63 @@ module nyl_ram_1r1w #(
 `endif
 
   if (UseMacro) begin : gen_macros
-    logic [ PaddedW-1:0]              tile_wdata;
-    logic [ PaddedW-1:0]              tile_wmask;
-    logic [RowTiles-1:0][PaddedW-1:0] tile_rdata;
-    logic [TileSelW-1:0]              wr_tile;
-    logic [TileSelW-1:0]              rd_tile;
-    logic [TileSelW-1:0]              rd_tile_q;
+    logic [ PaddedW-1:0]                            tile_wdata;
+    logic [RowTiles-1:0]                            tile_wen;
+    logic [RowTiles-1:0][Pack-1:0][Granules-1:0]    tile_row_mask;
+    logic [RowTiles-1:0][ PaddedW-1:0]              tile_wmask;
+    logic [RowTiles-1:0][ PaddedW-1:0]              tile_rdata;
+    logic [TileSelW-1:0]                            wr_tile;
+    logic [TileSelW-1:0]                            rd_tile;
+    logic [TileSelW-1:0]                            rd_tile_q;
 
-    always_comb begin
-      tile_wdata = PaddedW'(wr_row_word);
-      tile_wmask = '0;
-      for (int unsigned slot = 0; slot < Pack; slot++) begin
-        for (int unsigned g = 0; g < Granules; g++) begin
-          tile_wmask[slot*StoredW+g*Granule+:Granule] = {Granule{wr_row_mask[slot][g]}};
-          tile_wmask[slot*StoredW+Width+g] = wr_row_mask[slot][g];
-        end
-      end
-    end
+    assign tile_wdata = PaddedW'(wr_row_word);
 
     assign wr_tile = TileSelW'(int'(wr_row) >> TileAddrW);
     assign rd_tile = TileSelW'(int'(rd_row) >> TileAddrW);
+
+    // Tile enables and masks
+    for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_write
+      if (WrStage) begin : gen_stage
+        // Every tile keeps its own registered enable and mask, so that one
+        // flop drives the mask pins of one tile only
+        (* keep *) logic                          wen_q;
+        (* keep *) logic [Pack-1:0][Granules-1:0] row_mask_q;
+
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            wen_q <= 1'b0;
+          end else begin
+            wen_q <= wr_en && (wr_tile == TileSelW'(row));
+          end
+        end
+
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            row_mask_q <= '0;
+          end else if (wr_en) begin
+            row_mask_q <= wr_row_mask;
+          end
+        end
+
+        assign tile_wen[row]      = wen_q;
+        assign tile_row_mask[row] = row_mask_q;
+      end else begin : gen_direct
+        assign tile_wen[row]      = wr_en && (wr_tile == TileSelW'(row));
+        assign tile_row_mask[row] = wr_row_mask;
+      end
+
+      always_comb begin
+        tile_wmask[row] = '0;
+        for (int unsigned slot = 0; slot < Pack; slot++) begin
+          for (int unsigned g = 0; g < Granules; g++) begin
+            tile_wmask[row][slot*StoredW+g*Granule+:Granule] = {Granule{tile_row_mask[row][slot][g]}};
+            tile_wmask[row][slot*StoredW+Width+g] = tile_row_mask[row][slot][g];
+          end
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -212,10 +303,10 @@ module nyl_ram_1r1w #(
             .raddr_in (TileAddrW'(rd_row)),
             .rdata_out(tile_rdata[row][col*TileWidth+:TileWidth]),
             .wclk     (clk),
-            .wen_in   (wr_en && (wr_tile == TileSelW'(row))),
-            .waddr_in (TileAddrW'(wr_row)),
+            .wen_in   (tile_wen[row]),
+            .waddr_in (TileAddrW'(mem_wr_row)),
             .wdata_in (tile_wdata[col*TileWidth+:TileWidth]),
-            .wmask_in (tile_wmask[col*TileWidth+:TileWidth])
+            .wmask_in (tile_wmask[row][col*TileWidth+:TileWidth])
         );
 
 `ifndef SYNTHESIS
@@ -235,7 +326,7 @@ module nyl_ram_1r1w #(
     assign rd_row_word = RowW'(tile_rdata[rd_tile_q]);
 
     logic unused_flops;
-    assign unused_flops = ^mem[0];
+    assign unused_flops = ^{mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask};
   end
 `endif
 

@@ -14,6 +14,8 @@ module nyl_ram_1r1w_checker #(
     input logic             rst_n,
     input logic             wr_en,
     input logic [AddrW-1:0] wr_addr,
+    input logic             mem_wr_en,
+    input logic [AddrW-1:0] mem_wr_row,
     input logic             rd_en,
     input logic [AddrW-1:0] rd_addr
 );
@@ -31,6 +33,11 @@ module nyl_ram_1r1w_checker #(
     a_no_read_of_row_written :
     assert property (@(posedge clk) disable iff (!rst_n)
       rd_en && wr_en |-> (rd_addr >> SlotW) != (wr_addr >> SlotW));
+
+    // With a write stage the row is written a cycle after the request
+    a_no_read_of_row_staged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en && mem_wr_en |-> (rd_addr >> SlotW) != mem_wr_row);
   end
 
 endmodule
@@ -46,6 +53,8 @@ bind nyl_ram_1r1w nyl_ram_1r1w_checker #(
     .rst_n  (rst_n),
     .wr_en  (wr_en),
     .wr_addr(wr_addr),
+    .mem_wr_en(mem_wr_en),
+    .mem_wr_row(AddrW'(mem_wr_row)),
     .rd_en  (rd_en),
     .rd_addr(rd_addr)
 );
