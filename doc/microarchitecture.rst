@@ -60,7 +60,10 @@ visible to a read issued in the next cycle. An array of more than 4,096 bits
 must never be read at the row written in the same cycle, which a bound checker
 asserts. A ``nyl_ram_1r1w`` with ``Pack`` above one stores that many words in
 each row, each with its own parity bit and write mask, and checks only the word
-read, so unwritten neighbours raise no error.
+read, so unwritten neighbours raise no error. A ``nyl_ram_1r1w`` with
+``WrStage`` set registers the write request and stores it one cycle later, in
+the flop array and in the macro tiles alike, and the row check then applies to
+the registered write.
 
 Without ``NYL_ASAP7_MACROS`` the array is a plain array of flops that is never
 reset, so an unwritten word has random parity. With the define, arrays of more
@@ -95,6 +98,15 @@ Code table x2      3,200  column, shift                     one entry    ``nyl_r
 
 The code table copies store two entries per row, so each copy takes 13
 register file tiles (1,600 rows of 34 bits) where one entry per row took 25.
+
+Each copy sets ``WrStage``, and every tile holds its own registered write
+enable and write mask, so the entry select drives the mask pins of one tile
+only. A code table write therefore lands two cycles after the access phase of
+its ``CT_DATA`` write, one cycle in ``nyl_jobq`` and one in ``nyl_code_table``,
+and it lands in every tile of both copies in the same cycle. The added cycle
+is never seen by a read. A slot is written only while its valid bit is clear,
+and it is read only by a job submitted after a ``CODE_CFG`` write has set the
+valid bit, which takes at least two more APB transfers.
 
 The frozen bit of the posterior lane, the applied bit of the sign lane and
 the applied and frozen bits of the Q FIFO lane are stored only in builds with
