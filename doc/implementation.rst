@@ -96,8 +96,10 @@ Flow time                                  2,244 s
 address (``u_jobq.jobq_ct_wr_addr[0]``) to the write masks of both code table
 copies. The address bit selects which of the two entries of a packed row is
 written, so one flop drives 444 pins (2.2 pF) and one inverter drives 442
-macro mask pins. The net needs splitting or registered copies in the code
-table wrapper, like the bank slices.
+macro mask pins. The code table now registers the write once per copy and per
+tile, so the select reaches one tile's mask pins from each flop. The
+full-size run has not been repeated since, so the figures above are those of
+the design before that change.
 
 The worst logic-to-logic path runs from the fill count of the check node
 unit's ready list (``u_core.u_cnu.ready_fill_q``) to the scheduler. On that

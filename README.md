@@ -127,7 +127,16 @@ synthesis is timed on the netlist before placement. The layout runs take one
 unit each, because the reduced top (about 94,000 cells) is over the 40,000
 cells that one run may take. `doc/implementation.rst` gives the details.
 
-@@IMPL@@
+| Figure | Measured | Target | Make target |
+| --- | --- | --- | --- |
+| Full-size synthesis (default build): cells, area | 512,244 cells, 176,655.5 um2 (61,719.6 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256) | | `make synth` |
+| Worst setup slack at the slow corner, last full-size run | -22,906.9 ps (code table entry select to 442 macro mask pins, since given a registered write stage per copy and tile, not yet re-run) | at least 0 | `make synth` |
+| Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
+| Worst logic-to-logic setup slack at the slow corner, last full-size run | +175.6 ps | at least 0 | `make synth` |
+| Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to Q FIFO macro write data) | at least 0 | `make synth` |
+| Layout of `nyl_term` (Z = 32): cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 1,511 cells, 194.3 um2, +1,262.8, +1,533.6, +35.3, +37.2 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
+| Layout of `nyl_out` (Z = 32), same figures | 3,048 cells, 413.9 um2, +692.6, +879.9, +22.6, +5.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
+| Reduced build netlist (94,316 cells) in Icarus from unknown state: reset, register reads and a bad access, every control output known after reset | passes | passes | `make gls` |
 
 ## Known issues
 
@@ -136,4 +145,15 @@ fails, or a weakness found in review, with its reason.
 
 | Item | Reason |
 | --- | --- |
-@@KNOWN@@
+| `make synth` fails at full size | The last full-size run missed setup by 22,906.9 ps, because the entry select of the packed code table drove 442 macro mask pins from one net. The write is now registered per copy and per tile, but the full-size run was not repeated, so the figure stands. The -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it. The Q FIFO read enable drives 45 macro tiles with a 3.2 ns slew at the slow corner, over the cell limits though inside setup. |
+| Layout incomplete | `nyl_term` and `nyl_out` pass. `nyl_cnu` is 47,387 cells at Z = 32, over the 40,000 cells a run may take, so `make pnr` fails on it. `nyl_banks` was stopped after an hour of detailed routing with 3,682 violations after the first pass. `nyl_jobq`, `nyl_ingest`, `nyl_code_table` and `nyl_sched` were not laid out with the present constraints. An earlier `nyl_jobq` run, with the whole block's clock latency on its ports, failed hold repair in clock-tree synthesis. |
+| Gate-level check is a register test | `make gls` runs its own reset and register test on the reduced netlist, not one of the decode tests of the top-level testbench. The macro models start from random contents rather than X. |
+| Fail-fast margin is thin | The worst job used 0.993 of its bound on the default code, measured from the core taking the codeword to the visible completion record. |
+| `abort_offered` fails | The sweep does not yet place a first beat two cycles after the abort's access cycle, so the test fails its own reach check. Its status and fence checks pass. |
+| Design review cases 17 and 21 open | The probe of a waiting first beat has no directed test, and code table entries that were never written have not been worked through the RTL. A transfer cut by reset has no directed test. |
+| Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
+| Scheduler read-after-write with repeated columns | A table that repeats a column within a row can let a later layer read before the second write of that column retires. The specification allows such a table to decode wrongly but never hang, and the proof assumes distinct columns. |
+| Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
+| Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
+| Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
+| Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
