@@ -527,6 +527,9 @@ package nyl_tb_pkg;
     int pops_met_push;
     int submits_met_push;
     int pushes_at_access;
+    bit access_open;
+    bit submit_pending;
+    bit pop_pending;
     // Cycles the first beat waited after a TLAST beat taken with a bank free
     int back_to_back_cycles;
     bit back_to_back_waiting;
@@ -552,6 +555,9 @@ package nyl_tb_pkg;
           last_with_free_bank = 1'b0;
           outstanding = 0;
           records = 0;
+          access_open = 1'b0;
+          submit_pending = 1'b0;
+          pop_pending = 1'b0;
           continue;
         end
         check_queues();
@@ -583,37 +589,55 @@ package nyl_tb_pkg;
     endtask
 
     // A completion pushed in the cycle of a submit is seen first, and one
-    // pushed in the cycle of a pop is kept behind the records already there
+    // pushed in the cycle of a pop is kept behind the records already there.
+    // The cycle of an access is its first access cycle, where the block
+    // decides, and its response follows in the cycle that raises pready.
     function void check_queues();
       bit push;
-      bit access;
+      bit first;
+      bit done;
+      bit write;
       push = vif.cpl_push === 1'b1;
-      access = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1 &&
-          apb_vif.pwrite === 1'b1 && apb_vif.pstrb == 4'hF;
+      first = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && !access_open;
+      done = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1;
+      write = apb_vif.pwrite === 1'b1 && apb_vif.pstrb == 4'hF;
       if (push) outstanding--;
-      if (push && access) pushes_at_access++;
-      if (access && apb_vif.paddr == RegSubmit) begin
+      if (push && first) pushes_at_access++;
+
+      if (first && write && apb_vif.paddr == RegSubmit) begin
+        submit_pending = 1'b1;
         submit_outstanding = outstanding;
-        submit_refused = apb_vif.pslverr === 1'b1;
         submit_met_push = push;
         if (push && outstanding == JobDepth - 1) submits_met_push++;
-        if (outstanding >= JobDepth && !submit_refused)
-          fail($sformatf("submit accepted with %0d jobs outstanding", outstanding));
-        if (!submit_refused) outstanding++;
       end
-      if (access && apb_vif.paddr == RegCplPop) begin
+      if (first && write && apb_vif.paddr == RegCplPop) begin
+        pop_pending = 1'b1;
         pop_records = records;
-        pop_refused = apb_vif.pslverr === 1'b1;
         pop_met_push = push;
         if (push && records == 0) pops_met_push++;
-        if (records == 0 && !pop_refused)
-          fail(push ? "pop removed a record pushed in the same cycle" :
-                      "pop of an empty completion queue accepted");
-        if (records != 0 && pop_refused)
-          fail($sformatf("pop refused with %0d records queued", records));
+      end
+
+      if (done && submit_pending) begin
+        submit_pending = 1'b0;
+        submit_refused = apb_vif.pslverr === 1'b1;
+        if (submit_outstanding >= JobDepth && !submit_refused)
+          fail($sformatf("submit accepted with %0d jobs outstanding", submit_outstanding));
+        if (!submit_refused) outstanding++;
+      end
+      if (done && pop_pending) begin
+        pop_pending = 1'b0;
+        pop_refused = apb_vif.pslverr === 1'b1;
+        if (pop_records == 0 && !pop_refused)
+          fail(pop_met_push ? "pop removed a record pushed in the same cycle" :
+                              "pop of an empty completion queue accepted");
+        if (pop_records != 0 && pop_refused)
+          fail($sformatf("pop refused with %0d records queued", pop_records));
         if (!pop_refused) records--;
       end
+
       if (push) records++;
+      access_open = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 &&
+          apb_vif.pready !== 1'b1;
     endfunction
 
   endclass

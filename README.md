@@ -103,11 +103,11 @@ target that measured it.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Cycles per codeword at the three-iteration point (raw BER 0.000914, model mean 2.96 iterations), input at full rate, output always ready | @@CPC@@ | at most 2,300 | `make sim-run TEST=throughput SEED=1` |
-| Circulant-slot use, same run (`PERF_USEFUL` / `PERF_BUSY`) | @@SLOT@@ | at least 85 % | `make sim-run TEST=throughput SEED=1` |
-| Input cycles lost between back-to-back frames, same run | @@LOST@@ | 0 | `make sim-run TEST=throughput SEED=1` |
+| Cycles per codeword at the three-iteration point (raw BER 0.000914, model mean 2.96 iterations), input at full rate, output always ready | 1,554 | at most 2,300 | `make sim-run TEST=throughput SEED=1` |
+| Circulant-slot use, same run (`PERF_USEFUL` / `PERF_BUSY`) | 88.2 % | at least 85 % | `make sim-run TEST=throughput SEED=1` |
+| Input cycles lost between back-to-back frames, same run | 0 | 0 | `make sim-run TEST=throughput SEED=1` |
 | Steady-state iteration length of the default code (lower-rate code) | 584 cycles (604 cycles) | | `make code-check` |
-| Fail-fast, LIMIT and STALL jobs at limits 1 to 20 on every code, worst share of the bound (limit x iteration length + 300 cycles, from the core taking the codeword to the visible completion record) | @@FF@@ | at most 1 | `make sim-run TEST=fail_fast SEED=13` |
+| Fail-fast, LIMIT and STALL jobs at limits 1 to 20 on every code, worst share of the bound (limit x iteration length + 300 cycles, from the core taking the codeword to the visible completion record) | 0.994 | at most 1 | `make sim-run TEST=fail_fast SEED=13` |
 | Combined posterior and check-message write cut with early decision, thresholds 56, 80, 112, 127 (posterior 53.1 %, sign 17.0 %, magnitude 0 %) | 34.5 % | at least 30 % | `make ed-measure` |
 | Frame error rate with early decision over without, raw BER 0.000874 and limit 3 (4,000 codewords) | 0.99 | at most 1.2 | `make ed-fer` |
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
@@ -148,7 +148,7 @@ fails, or a weakness found in review, with its reason.
 | `make synth` fails at full size | The last full-size run missed setup by 22,906.9 ps, because the entry select of the packed code table drove 442 macro mask pins from one net. The write is now registered per copy and per tile, but the full-size run was not repeated, so the figure stands. The -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it. The Q FIFO read enable drives 45 macro tiles with a 3.2 ns slew at the slow corner, over the cell limits though inside setup. |
 | Layout incomplete | `nyl_term` and `nyl_out` pass. `nyl_cnu` is 47,387 cells at Z = 32, over the 40,000 cells a run may take, so `make pnr` fails on it. `nyl_banks` was stopped after an hour of detailed routing with 3,682 violations after the first pass. `nyl_jobq`, `nyl_ingest`, `nyl_code_table` and `nyl_sched` were not laid out with the present constraints. An earlier `nyl_jobq` run, with the whole block's clock latency on its ports, failed hold repair in clock-tree synthesis. |
 | Gate-level check is a register test | `make gls` runs its own reset and register test on the reduced netlist, not one of the decode tests of the top-level testbench. The macro models start from random contents rather than X. |
-| Fail-fast margin is thin | The worst job used 0.993 of its bound on the default code, measured from the core taking the codeword to the visible completion record. |
+| Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | `abort_offered` fails | The sweep does not yet place a first beat two cycles after the abort's access cycle, so the test fails its own reach check. Its status and fence checks pass. |
 | Design review cases 17 and 21 open | The probe of a waiting first beat has no directed test, and code table entries that were never written have not been worked through the RTL. A transfer cut by reset has no directed test. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
