@@ -46,7 +46,7 @@ GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TB      := $(ROOT)/dv/gls/nyl_gls_tb.sv
 GLS_NET     := $(call syn_dir,$(GLS_WORK),results,nyl_top,$(GLS_BUILD))/1_2_yosys.v
 
-.PHONY: synth pnr check-flow $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: synth pnr check-flow $(addprefix pnr-,$(PNR_UNITS)) $(addprefix synth-,$(PNR_UNITS))
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -73,6 +73,16 @@ synth: check-flow $(SYN_STA_TCL)
 	  RUN_LOG_NAME_STEM=sta_synth NYL_STAGE=synth NYL_SUMMARY=$(SYN_WORK)/synth_summary.txt
 	$(PYTHON) $(SYN_CHECK) $(SYN_WORK)/synth_summary.txt \
 	  --reports $(call syn_dir,$(SYN_WORK),reports,nyl_top,$(SYN_BUILD))
+
+# One unit alone at full size, with its ports budgeted as the constraints give
+# them, for example make synth-nyl_code_table
+$(addprefix synth-,$(PNR_UNITS)): synth-%: check-flow $(SYN_STA_TCL)
+	rm -f $(SYN_WORK)/$*_synth_summary.txt
+	$(call syn_flow,$(SYN_WORK),$*,$(SYN_BUILD)) synth
+	$(call syn_flow,$(SYN_WORK),$*,$(SYN_BUILD)) run RUN_SCRIPT=$(SYN_STA_TCL) \
+	  RUN_LOG_NAME_STEM=sta_synth NYL_STAGE=synth NYL_SUMMARY=$(SYN_WORK)/$*_synth_summary.txt
+	$(PYTHON) $(SYN_CHECK) $(SYN_WORK)/$*_synth_summary.txt \
+	  --reports $(call syn_dir,$(SYN_WORK),reports,$*,$(SYN_BUILD))
 
 # =============================================================================
 # Layout
