@@ -68,7 +68,10 @@ completion record per job in an in-order completion queue.
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
-@@CI_TIME@@
+The checks were last timed one by one on a clean clone, on eight cores
+shared with other builds: `make lint` 14 s, `make elab` 293 s, `make test`
+1,373 s, `make formal` 1,312 s and `make mutants` 1,185 s (the last two run at
+the same time). The whole run is well over the half hour that CI aims at.
 
 | Target | What it runs |
 | --- | --- |
@@ -115,8 +118,8 @@ target that measured it.
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
 | RTL line and branch coverage over the CI tests, checkers excluded | @@COV@@ | at least 90 % each | `make coverage` |
 | Test plan cover points hit | @@COVPTS@@ | all | `make coverage` |
-| Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | @@FORMAL@@ | all proven | `make formal` |
-| Mutants killed | @@MUT@@ | all but at most two waived | `make mutants` |
+| Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
+| Mutants killed | 28 killed, 2 waived (M18, M20) | all but at most two waived | `make mutants` |
 
 The early-decision and frame-error figures come from the reference model. The
 RTL matches the model bit for bit, including the three write counters, in the
@@ -157,4 +160,5 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
+| CI takes over an hour | `make coverage` runs the whole top-level list again on instrumented builds, and `make mutants` builds a copy of the RTL per mutant, so a CI run takes about 70 to 90 minutes on eight cores against the half hour aimed at. Sharing the top-level runs between `make test` and `make coverage` would remove most of the repeat. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
