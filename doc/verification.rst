@@ -648,20 +648,19 @@ Unit testbench builds and runs                   14 min
 4.5 Coverage results
 --------------------
 
-The figures below were measured over the 30 runs of ``dv/tests/ci.list`` and
-the unit tests, with no run left out. Both figures are above the 90 %
-target. The points not hit are the ``return`` arms described in 4.1, the
-fault hook arm that flips a parity bit rather than a data bit (in both RAM
-wrappers), the iteration counter of ``nyl_sched`` held at 255, and the
-ABORTED status that ``nyl_out`` gives a decoded job whose abort flag is set
-while its token waits for the previous frame to finish streaming. The
-``parity_load``, ``limit_max`` and ``abort_output`` tests were added for these
-points and are not yet counted in the figures below.
+The figures below were measured with ``make coverage`` on a clean clone over
+the runs of ``dv/tests/ci.list`` and the unit tests. The run
+``reduced abort_offered 73``, listed as a known failure, was left out. Both
+figures are above the 90 % target, and all 65 cover points of the testbench
+were hit. The points not hit are the ``return`` arms described in 4.1, the
+arm of ``nyl_ingest`` in which a discard armed between frames meets a
+one-beat frame (its first beat is also its TLAST beat), and the default arm
+of the frame state, which is excluded.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded
 ======================  ==========  =======  ==========  =======  ========
-``nyl_banks.sv``        35/35       100.0    33/33       100.0    0
+``nyl_banks.sv``        44/44       100.0    39/39       100.0    0
 ``nyl_cnu.sv``          36/36       100.0    77/77       100.0    0
 ``nyl_cnu_read.sv``     15/16       93.8     32/34       94.1     0
 ``nyl_cnu_write.sv``    13/14       92.9     19/21       90.5     0
@@ -669,41 +668,21 @@ File                    Lines       %        Branches    %        Excluded
 ``nyl_core.sv``         1/1         100.0    0/0         100.0    0
 ``nyl_crc32.sv``        14/14       100.0    9/9         100.0    9
 ``nyl_edec.sv``         4/4         100.0    5/5         100.0    0
-``nyl_ingest.sv``       45/45       100.0    90/90       100.0    1
-``nyl_ingest_walk.sv``  29/29       100.0    61/61       100.0    0
-``nyl_jobq.sv``         81/81       100.0    107/107     100.0    0
+``nyl_ingest.sv``       65/65       100.0    138/139     99.3     1
+``nyl_ingest_walk.sv``  35/35       100.0    73/73       100.0    0
+``nyl_jobq.sv``         82/82       100.0    109/109     100.0    0
 ``nyl_jobq_queue.sv``   17/17       100.0    43/43       100.0    0
-``nyl_out.sv``          53/53       100.0    97/98       99.0     1
+``nyl_out.sv``          53/53       100.0    98/98       100.0    1
 ``nyl_popcount.sv``     18/18       100.0    10/10       100.0    2
-``nyl_ram_1p.sv``       5/6         83.3     5/6         83.3     2
-``nyl_ram_1r1w.sv``     5/6         83.3     7/8         87.5     0
+``nyl_ram_1p.sv``       12/12       100.0    10/10       100.0    2
+``nyl_ram_1r1w.sv``     24/24       100.0    28/28       100.0    0
 ``nyl_ram_parity.sv``   2/2         100.0    0/0         100.0    0
 ``nyl_rst_sync.sv``     1/1         100.0    2/2         100.0    0
-``nyl_sched.sv``        48/48       100.0    90/95       94.7     2
+``nyl_sched.sv``        48/48       100.0    91/95       95.8     2
 ``nyl_shift.sv``        7/7         100.0    11/11       100.0    0
 ``nyl_term.sv``         40/40       100.0    70/70       100.0    0
-Total                   470/474     99.2     768/780     98.5     17
+Total                   532/534     99.6     864/873     99.0     17
 ======================  ==========  =======  ==========  =======  ========
-
-Six cover points were not hit by that list. They are given in the table
-below with the test expected to reach them.
-
-================================  ==========================================================
-Cover point                       Expected from
-================================  ==========================================================
-``abort_cg`` output, no beat      ``abort_output`` (abort swept over the cycles after the
-                                  frame ahead is released)
-``abort_cg`` output, streaming    ``abort_output``
-``code_write_cg`` slot 0          ``slot0_write``
-``code_write_cg`` slot 3          ``code_writes``
-``parity_cg`` load, posterior     ``parity_load`` (bank fault between a column's load and
-                                  the initial syndrome walk)
-``output_back_to_back_c``         ``abort_output``. The point was first written as a frame
-                                  starting in the cycle after a TLAST beat, which the
-                                  interface specification does not promise. It now asks
-                                  for the next frame after a TLAST beat taken while the
-                                  next job waits decoded, with the sink ready throughout
-================================  ==========================================================
 
 5. Running
 ==========
