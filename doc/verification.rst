@@ -1103,27 +1103,30 @@ every run to ``build/mutants/<id>.log``.
 7.4 Results
 -----------
 
-The results of the 30 mutants are given in the table below. Every test
-also passed on an unchanged copy. Of the 30, 28 are killed by their test
-and two are waived, and none is proved equivalent.
+The results are given in the table below. Every test also passed on an
+unchanged copy. M02, M07 and M14 left the table when the input path was
+reworked for back-to-back frames and their lines were gone, and a second
+draw added the control rows M31 to M33 in their place. Of the 30 rows in
+force, 28 are killed by their test and two are waived, and none is proved
+equivalent.
 
 =====  ====================  ========  ============  ===============================  ========
 Id     File                  Class     Operator      Test                             Result
 =====  ====================  ========  ============  ===============================  ========
 M01    ``nyl_term``          control   const-1       unit sched                       killed
-M02    ``nyl_ingest``        control   and-or        top reduced framing 35           killed
+M02    ``nyl_ingest``        control   and-or        top reduced framing 35           removed
 M03    ``nyl_sched``         control   drop-term     unit sched                       killed
 M04    ``nyl_sched``         control   plus-minus    unit sched                       killed
 M05    ``nyl_jobq``          control   invert        top reduced queues 36            killed
 M06    ``nyl_jobq``          control   invert        top reduced queues 36            killed
-M07    ``nyl_ingest_walk``   control   invert        top reduced reduced_smoke 31     killed
+M07    ``nyl_ingest_walk``   control   invert        top reduced reduced_smoke 31     removed
 M08    ``nyl_sched``         control   force-enable  unit sched_limit                 killed
 M09    ``nyl_sched``         control   drop-term     unit sched                       killed
 M10    ``nyl_jobq_queue``    control   plus-minus    top reduced queues 36            killed
 M11    ``nyl_jobq_queue``    control   and-or        top reduced framing 35           killed
 M12    ``nyl_ingest_walk``   datapath  and-or        top reduced reduced_smoke 31     killed
 M13    ``nyl_cnu``           control   and-or        unit cnu 32_1                    killed
-M14    ``nyl_ingest``        control   and-or        top reduced framing 35           killed
+M14    ``nyl_ingest``        control   and-or        top reduced framing 35           removed
 M15    ``nyl_jobq``          control   drop-term     top reduced queues 36            killed
 M16    ``nyl_sched``         control   invert        unit sched                       killed
 M17    ``nyl_out``           datapath  swap-arms     top reduced abort 33             killed
@@ -1140,6 +1143,9 @@ M27    ``nyl_cnu``           datapath  swap-arms     unit cnu 32_1              
 M28    ``nyl_out``           datapath  swap-arms     top reduced stop_positions 32    killed
 M29    ``nyl_term``          datapath  plus-minus    unit sched                       killed
 M30    ``nyl_jobq``          datapath  swap-arms     top reduced queues 36            killed
+M31    ``nyl_sched``         control   eq-ne         unit sched                       killed
+M32    ``nyl_cnu``           control   drop-term     unit cnu 32_1                    killed
+M33    ``nyl_jobq``          control   invert        top reduced queues 36            killed
 =====  ====================  ========  ============  ===============================  ========
 
 Three mutants survived their first test. ``M08`` forces the saturation of
