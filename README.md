@@ -70,8 +70,9 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
 The checks were last timed one by one on a clean clone, on eight cores
 shared with other builds: `make lint` 14 s, `make elab` 293 s, `make test`
-1,373 s, `make formal` 1,312 s and `make mutants` 1,185 s (the last two run at
-the same time). The whole run is well over the half hour that CI aims at.
+1,373 s, `make formal` 1,312 s, `make mutants` 1,185 s (these two at the same
+time) and `make coverage` 1,634 s. CI runs the proofs beside coverage. The
+whole run is well over the half hour that CI aims at.
 
 | Target | What it runs |
 | --- | --- |
