@@ -69,8 +69,8 @@ completion record per job in an in-order completion queue.
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
 The checks were last timed one by one on a clean clone, on eight cores
-shared with other builds: `make lint` 14 s, `make elab` 293 s, `make test`
-1,373 s, `make formal` 1,312 s, `make mutants` 1,185 s (these two at the same
+shared with other builds: `make lint` 12 s, `make elab` 293 s, `make test`
+967 s, `make formal` 1,312 s, `make mutants` 1,185 s (these two at the same
 time) and `make coverage` 1,634 s. CI runs the proofs beside coverage. The
 whole run is well over the half hour that CI aims at.
 
