@@ -328,14 +328,20 @@ module nyl_sched
   assign op_issue = issue_ready_q && !stop_now;
   assign push     = fetch_pending_q && (state_q == SchedRun);
 
-  // A copy A parity error turns the rest of its layer into void operations
+  // A copy A parity error or a column outside the code turns the rest of its
+  // layer into void operations. A bad column would otherwise address a bank
+  // word of another codeword or outside the bank.
+  logic entry_bad;
+
+  assign entry_bad = ct_core_rd_perr || (ct_core_rd_data.column >= hdr_q.cols);
+
   always_comb begin
     push_entry            = '0;
     push_entry.op         = fetch_op_q;
     push_entry.op.column  = ct_core_rd_data.column;
     push_entry.op.shift   = ct_core_rd_data.shift;
-    push_entry.op.void_op = ct_core_rd_perr || void_run_q;
-    push_entry.perr       = ct_core_rd_perr;
+    push_entry.op.void_op = entry_bad || void_run_q;
+    push_entry.perr       = entry_bad && !void_run_q;
   end
 
   always_comb begin
@@ -381,33 +387,54 @@ module nyl_sched
   // Scoreboard
   // ===========================================================================
 
-  logic [MaxCols-1:0] sb_busy_q;
-  logic [MaxCols-1:0] sb_own_q;
-  logic [MaxCols-1:0] sb_set;
-  logic [MaxCols-1:0] sb_clear;
+  // A row that repeats a column leaves several reads of it outstanding, so
+  // each column counts its reads and stays busy until the last one retires.
+  // A read of another layer visit waits for zero, so a count never exceeds a
+  // row degree. Retires come in issue order and nothing issues after a void
+  // operation, so a void retire finds every count at zero and is ignored.
+  localparam int unsigned SbCountW = $clog2(MaxDeg + 1);
+  localparam logic [SbCountW-1:0] SbCountOne = 1;
 
+  logic [MaxCols-1:0][SbCountW-1:0] sb_count_q;
+  logic [MaxCols-1:0][SbCountW-1:0] sb_count_d;
+  logic [MaxCols-1:0]               sb_busy_q;
+  logic [MaxCols-1:0]               sb_single_q;
+  logic [MaxCols-1:0]               sb_own_q;
+  logic [MaxCols-1:0]               sb_own_d;
+  logic [MaxCols-1:0]               sb_set;
+  logic [MaxCols-1:0]               sb_clear;
+
+  // The own bits mark columns read by the layer now issuing, so a row that
+  // repeats a column never waits on itself. A flush empties the scoreboard.
   always_comb begin
     for (int unsigned column = 0; column < MaxCols; column++) begin
       sb_set[column]   = op_issue && !head.op.void_op && (head.op.column == ColW'(column));
-      sb_clear[column] = cnu_sched_retire_valid && (cnu_sched_retire_column == ColW'(column));
+      sb_clear[column] = cnu_sched_retire_valid && (cnu_sched_retire_column == ColW'(column)) &&
+          sb_busy_q[column];
+      sb_count_d[column] = flush_now ? '0 :
+          sb_count_q[column] + SbCountW'(sb_set[column]) - SbCountW'(sb_clear[column]);
+    end
+    if (flush_now) begin
+      sb_own_d = '0;
+    end else if (op_issue && head.op.first) begin
+      sb_own_d = sb_set;
+    end else begin
+      sb_own_d = sb_own_q | sb_set;
     end
   end
 
-  // The own bits mark columns read by the layer now issuing, so a row that
-  // repeats a column never waits on itself
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sb_busy_q <= '0;
-      sb_own_q  <= '0;
-    end else if (flush_now) begin
-      sb_busy_q <= '0;
-      sb_own_q  <= '0;
+      sb_count_q  <= '0;
+      sb_busy_q   <= '0;
+      sb_single_q <= '0;
+      sb_own_q    <= '0;
     end else begin
-      sb_busy_q <= sb_set | (sb_busy_q & ~sb_clear);
-      if (op_issue && head.op.first) begin
-        sb_own_q <= sb_set;
-      end else begin
-        sb_own_q <= sb_own_q | sb_set;
+      sb_count_q <= sb_count_d;
+      sb_own_q   <= sb_own_d;
+      for (int unsigned column = 0; column < MaxCols; column++) begin
+        sb_busy_q[column]   <= sb_count_d[column] != '0;
+        sb_single_q[column] <= sb_count_d[column] == SbCountOne;
       end
     end
   end
@@ -465,7 +492,8 @@ module nyl_sched
   assign cand_present = issue_ready_q ? (queue_count_q > QueueOne) : (queue_count_q != '0);
 
   assign cand_same_column = issue_ready_q && !head.op.void_op && (head.op.column == cand_column);
-  assign cand_retired = cnu_sched_retire_valid && (cnu_sched_retire_column == cand_column);
+  assign cand_retired = cnu_sched_retire_valid && (cnu_sched_retire_column == cand_column) &&
+      column_bit(sb_single_q, cand_column);
   assign cand_busy = (column_bit(sb_busy_q, cand_column) && !cand_retired) || cand_same_column;
   assign cand_own = (!(issue_ready_q && head.op.first) && column_bit(
       sb_own_q, cand_column
@@ -509,6 +537,6 @@ module nyl_sched
   assign sched_core_stall      = stall_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{term_verdict.seq, hdr_q.valid, hdr_q.cols};
+  assign unused_inputs = ^{term_verdict.seq, hdr_q.valid};
 
 endmodule

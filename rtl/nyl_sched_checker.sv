@@ -120,6 +120,22 @@ module nyl_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       push |-> queue_count_q < 3'(QueueSlots) || op_valid);
 
+  // Read counts of the scoreboard: a count stays within a row degree and its
+  // busy and single bits follow it
+  logic count_ok;
+
+  always_comb begin
+    count_ok = 1'b1;
+    for (int unsigned column = 0; column < MaxCols; column++) begin
+      count_ok &= 32'(nyl_sched.sb_count_q[column]) <= MaxDeg &&
+          sb_busy_q[column] == (nyl_sched.sb_count_q[column] != '0) &&
+          nyl_sched.sb_single_q[column] == (32'(nyl_sched.sb_count_q[column]) == 1);
+    end
+  end
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_ok);
+
   // ===========================================================================
   // Drain and hand-over
   // ===========================================================================
@@ -252,37 +268,9 @@ module nyl_sched_checker
     end
   end
 
-  // The interface specification lets a table that repeats a column in a row
-  // decode wrongly, so a job whose table does so is not checked here
-  logic [MaxCols-1:0] track_layer_columns_q;
-  logic               track_repeat;
-  logic               track_repeat_job_q;
-
-  assign track_repeat = op_valid && !op.void_op && !op.first &&
-      column_bit(track_layer_columns_q, op.column);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_layer_columns_q <= '0;
-      track_repeat_job_q    <= 1'b0;
-    end else begin
-      if (op_valid && !op.void_op && op.column < ColW'(MaxCols)) begin
-        track_layer_columns_q <= (op.first ? '0 : track_layer_columns_q) |
-            (MaxCols'(1) << op.column);
-      end else if (op_valid && op.first) begin
-        track_layer_columns_q <= '0;
-      end
-      if (sched_term_start) begin
-        track_repeat_job_q <= 1'b0;
-      end else if (track_repeat) begin
-        track_repeat_job_q <= 1'b1;
-      end
-    end
-  end
-
   a_track_raw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && !op.void_op && !track_repeat && !track_repeat_job_q |-> !track_raw_conflict);
+      op_valid && !op.void_op |-> !track_raw_conflict);
 
   a_track_retire_order :
   assert property (@(posedge clk) disable iff (!rst_n) track_retire_valid |-> track_retire_match);

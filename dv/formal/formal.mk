@@ -9,8 +9,10 @@ FORMAL_PROOFS := banks_slices jobq banks sched sched_small sched_stop out \
 FORMAL_TOOLS  := sby yosys yosys-smtbmc yosys-abc yices-smt2
 FORMAL_TIMEOUT ?= 600
 
-# The two-slice bank proof needs about seven minutes on an idle core
+# The two-slice bank proof needs about seven minutes on an idle core, and the
+# scheduler proof with repeated columns took nine on a loaded machine
 FORMAL_TIMEOUT_banks_slices ?= 1500
+FORMAL_TIMEOUT_sched ?= 1500
 
 .PHONY: formal check-formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -151,8 +151,9 @@ module nyl_sched_formal
 
   // Columns and shifts are free on every table read, so the proof covers every
   // table of up to MaxLayers rows of up to MaxDegree entries over NumColumns
-  // columns. Copy A parity errors and their void operations are left to
-  // simulation, where the parity test runs the same rules.
+  // columns, including rows that repeat a column. Copy A parity errors, columns
+  // outside the code and their void operations are left to simulation, where
+  // the scheduler unit test and the parity test run the same rules.
   logic          tok_stalled_q;
   nyl_token_t    tok_q;
   nyl_code_hdr_t tok_hdr;
@@ -173,35 +174,16 @@ module nyl_sched_formal
     column_q <= column;
   end
 
-  // Firmware places at most one nonzero at each block row and column, so the
-  // columns read in one layer visit are distinct
-  logic [NumColumns-1:0] layer_columns_q;
-  logic [NumColumns-1:0] read_column;
-
-  assign read_column = NumColumns'(1) << ct_core_rd_data.column;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      layer_columns_q <= '0;
-    end else if (u_sched.tok_accept) begin
-      layer_columns_q <= '0;
-    end else if (u_sched.fetch_pending_q) begin
-      layer_columns_q <= u_sched.fetch_op_q.first ? read_column : layer_columns_q | read_column;
-    end
-  end
-
   always_comb begin
     if (!first_q) assume (column == column_q);
     assume (column < ColW'(NumColumns));
     assume (ct_core_rd_data.column < ColW'(NumColumns));
     assume (!ct_core_rd_perr);
-    if (rst_n && u_sched.fetch_pending_q && !u_sched.fetch_op_q.first) begin
-      assume ((layer_columns_q & read_column) == '0);
-    end
     if (rst_n) begin
       if (tok_stalled_q) assume (ingest_core_tok_valid && ingest_core_tok == tok_q);
       if (ingest_core_tok_valid) begin
         assume (tok_hdr.rows >= RowW'(1) && tok_hdr.rows <= RowW'(MaxLayers));
+        assume (tok_hdr.cols >= ColW'(NumColumns));
         for (int unsigned row = 0; row < MaxLayers; row++) begin
           if (RowW'(row) < tok_hdr.rows) begin
             assume (tok_hdr.degree[row] >= DegW'(1) && tok_hdr.degree[row] <= DegW'(MaxDegree));
@@ -216,7 +198,8 @@ module nyl_sched_formal
   // ===========================================================================
 
   // Reads of the tracked column issued and not yet retired, all from one
-  // layer visit when the scoreboard works
+  // layer visit when the scoreboard works, more than one when its row repeats
+  // the column
   logic [3:0]      pending_q;
   logic [SeqW-1:0] pending_seq_q;
   logic            read_tracked;
@@ -302,6 +285,7 @@ module nyl_sched_formal
   always_comb begin
     if (rst_n && !StopProof) begin
       c_raw_wait : cover (u_sched.stall_q && pending_q != '0);
+      c_repeat_wait : cover (u_sched.stall_q && pending_q >= 4'd2);
       c_stop_handover : cover (stopping_q && core_out_tok_valid);
     end
   end
@@ -468,6 +452,7 @@ module nyl_sched_formal
       `NYL_CHECK(h_idle, !(u_sched.state_q inside {3'd0, 3'd4}) ||
                 (quiet && fifo_count == '0 && issued_q == '0 && open_layers_q == '0 &&
                  pending_q == '0 && u_sched.sb_busy_q == '0 && u_sched.sb_own_q == '0 &&
+                 u_sched.sb_count_q == '0 && u_sched.sb_single_q == '0 &&
                  !u_sched.issue_ready_q && u_sched.queue_count_q == '0))
 
       `NYL_CHECK(h_last, last_position_q < DegW'(MaxDegree) &&
@@ -475,6 +460,7 @@ module nyl_sched_formal
 
       `NYL_CHECK(h_fetch, u_sched.state_q != 3'd1 ||
                 (u_sched.hdr_q.rows >= RowW'(1) && u_sched.hdr_q.rows <= RowW'(MaxLayers) &&
+                 u_sched.hdr_q.cols >= ColW'(NumColumns) &&
                  u_sched.last_layer_q == u_sched.hdr_q.rows - 1'b1 &&
                  u_sched.fetch_layer_q < u_sched.hdr_q.rows &&
                  u_sched.fetch_degree_q == u_sched.hdr_q.degree[u_sched.fetch_layer_q] &&
@@ -487,8 +473,13 @@ module nyl_sched_formal
 
       `NYL_CHECK(h_no_issue_stopped, u_sched.state_q == 3'd1 || !u_sched.issue_ready_q)
 
-      `NYL_CHECK(h_scoreboard, pending_q <= 4'd1 && u_sched.sb_busy_q[column] == (pending_q != '0) &&
+      `NYL_CHECK(h_scoreboard, pending_q <= 4'(MaxDegree) &&
+                32'(u_sched.sb_count_q[column]) == 32'(pending_q) &&
+                u_sched.sb_busy_q[column] == (pending_q != '0) &&
+                u_sched.sb_single_q[column] == (pending_q == 4'd1) &&
+                u_sched.sb_count_q[MaxCols-1:NumColumns] == '0 &&
                 u_sched.sb_busy_q[MaxCols-1:NumColumns] == '0 &&
+                u_sched.sb_single_q[MaxCols-1:NumColumns] == '0 &&
                 u_sched.sb_own_q[MaxCols-1:NumColumns] == '0 &&
                 (!(u_sched.sb_own_q[column] && pending_q != '0) || pending_seq_q == last_seq_q))
 
@@ -514,35 +505,6 @@ module nyl_sched_formal
                  follows(u_sched.queue_q[u_sched.queue_count_q-1].op.last,
                          u_sched.queue_q[u_sched.queue_count_q-1].op.seq,
                          u_sched.queue_q[u_sched.queue_count_q-1].op.position, u_sched.fetch_op)))
-    end
-  end
-
-  // Columns of the layer being fetched, from the issued layer's own bits and
-  // the queued entries, match the table tracker
-  logic [NumColumns-1:0] queue_layer_columns;
-  logic                  queue_distinct;
-
-  always_comb begin
-    logic same_layer;
-    same_layer          = 1'b1;
-    queue_layer_columns = NumColumns'(u_sched.sb_own_q);
-    queue_distinct      = 1'b1;
-    for (int unsigned slot = 0; slot < 4; slot++) begin
-      if (3'(slot) < u_sched.queue_count_q) begin
-        if (u_sched.queue_q[slot].op.first) begin
-          same_layer          = 1'b0;
-          queue_layer_columns = '0;
-        end
-        queue_distinct &= (queue_layer_columns &
-                           (NumColumns'(1) << u_sched.queue_q[slot].op.column)) == '0;
-        queue_layer_columns |= NumColumns'(1) << u_sched.queue_q[slot].op.column;
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n && u_sched.state_q == 3'd1) begin
-      `NYL_CHECK(h_queue_distinct, queue_distinct && queue_layer_columns == layer_columns_q)
     end
   end
 

@@ -166,6 +166,8 @@ module nyl_sched_tb;
   assign sched_cnu_op_s0       = u_core.sched_cnu_op_s0;
   assign sched_cnu_flush       = u_core.sched_cnu_flush;
   assign sched_term_perr_valid = u_core.sched_term_perr_valid;
+  assign cnu_sched_retire_valid = u_core.cnu_sched_retire_valid;
+  assign cnu_sched_retire_column = u_core.cnu_sched_retire_column;
   assign cnu_term_check_valid  = u_core.cnu_term_check_valid;
   assign cnu_term_check_bits   = u_core.cnu_term_check_bits;
   assign cnu_term_flip_valid   = u_core.cnu_term_flip_valid;
@@ -635,6 +637,7 @@ module nyl_sched_tb;
     sched_code code;
     int        perr_visit;
     int        perr_position;
+    int        bad_entry;
     current = presented;
     presented = null;
     accept_cycle = cycle;
@@ -668,6 +671,18 @@ module nyl_sched_tb;
             current.plan.ct_perr_entry < code.layer_first[layer] + code.degree[layer]) begin
         perr_visit = (current.plan.ct_perr_read - 1) * code.rows + layer;
         perr_position = current.plan.ct_perr_entry - code.layer_first[layer];
+      end
+    end
+    // A column outside the code fails its first read like a copy A parity error
+    bad_entry = code.first_bad_entry();
+    if (bad_entry >= 0) begin
+      for (int layer = 0; layer < code.rows; layer++)
+      if (bad_entry >= code.layer_first[layer] &&
+            bad_entry < code.layer_first[layer] + code.degree[layer] &&
+            (perr_visit < 0 || layer < perr_visit ||
+             (layer == perr_visit && bad_entry - code.layer_first[layer] < perr_position))) begin
+        perr_visit = layer;
+        perr_position = bad_entry - code.layer_first[layer];
       end
     end
     issue_model = new();
@@ -726,7 +741,7 @@ module nyl_sched_tb;
       first_read = cycle;
       if (cycle - accept_cycle > StartBound)
         fail($sformatf("first read %0d cycles after the token", cycle - accept_cycle));
-    end else if (code.exact) begin
+    end else begin
       if (cycle != first_read + issue_model.issue[op_index])
         fail($sformatf(
              "operation %0d (visit %0d position %0d) issued at +%0d, expected +%0d",
@@ -764,6 +779,63 @@ module nyl_sched_tb;
       end
     end
     op_index++;
+  endfunction
+
+  // ===========================================================================
+  // Read after write
+  // ===========================================================================
+
+  // Reads wait here, in issue order, until their write slot retires. A read
+  // of a column with a write of another layer visit still outstanding breaks
+  // the rule, also when that write retires in the cycle of the read.
+  typedef struct {
+    int              column;
+    logic [SeqW-1:0] seq;
+    bit              void_op;
+  } raw_op_t;
+
+  raw_op_t raw_ops[$];
+  int      raw_outstanding[int];
+  int      early_retires;
+  int      repeat_reads;
+
+  function automatic void raw_issue();
+    int column;
+    column = int'(sched_cnu_op_s0.column);
+    if (!sched_cnu_op_s0.void_op) begin
+      foreach (raw_ops[index])
+      if (!raw_ops[index].void_op && raw_ops[index].column == column &&
+            raw_ops[index].seq != sched_cnu_op_s0.seq) begin
+        fail($sformatf("column %0d read while a write of an earlier layer visit is outstanding",
+                       column));
+        break;
+      end
+      if (raw_outstanding.exists(column) && raw_outstanding[column] != 0) repeat_reads++;
+      raw_outstanding[column] = raw_outstanding.exists(column) ? raw_outstanding[column] + 1 : 1;
+    end
+    raw_ops.push_back('{column: column, seq: sched_cnu_op_s0.seq,
+                        void_op: sched_cnu_op_s0.void_op});
+  endfunction
+
+  function automatic void raw_retire();
+    raw_op_t op;
+    if (raw_ops.size() == 0) begin
+      fail("write slot retired with no read outstanding");
+      return;
+    end
+    op = raw_ops.pop_front();
+    if (int'(cnu_sched_retire_column) != op.column)
+      fail($sformatf("column %0d retired, the oldest read is of column %0d",
+                     cnu_sched_retire_column, op.column));
+    if (!op.void_op) begin
+      raw_outstanding[op.column]--;
+      if (raw_outstanding[op.column] != 0) early_retires++;
+    end
+  endfunction
+
+  function automatic void raw_clear();
+    raw_ops.delete();
+    raw_outstanding.delete();
   endfunction
 
   function automatic nyl_status_e status_of(nyl_stop_e stop);
@@ -847,12 +919,10 @@ module nyl_sched_tb;
       if (term_verdict.stop == forced_stop && natural != StopNone) forced_over_natural++;
 
       // Every read the rules allowed before the stop has issued
-      if (code.exact) begin
-        owed = 0;
-        foreach (issue_model.issue[k]) if (first_read + issue_model.issue[k] < cycle) owed++;
-        if (owed != op_index)
-          fail($sformatf("%0d reads issued before the stop, the rules allow %0d", op_index, owed));
-      end
+      owed = 0;
+      foreach (issue_model.issue[k]) if (first_read + issue_model.issue[k] < cycle) owed++;
+      if (owed != op_index)
+        fail($sformatf("%0d reads issued before the stop, the rules allow %0d", op_index, owed));
     end
     if (current.plan.abort_verdict == verdict_index) begin
       jobq_abort[current.token.job.slot] <= 1'b1;
@@ -883,7 +953,7 @@ module nyl_sched_tb;
       for (int t = 1; t + 1 < iteration_first.size(); t++) begin
         int length;
         length = iteration_first[t+1] - iteration_first[t];
-        if (code.exact && length != issue_model.iteration_length(code, t + 1))
+        if (length != issue_model.iteration_length(code, t + 1))
           fail($sformatf(
                "iteration %0d took %0d cycles, model %0d",
                t + 1,
@@ -947,6 +1017,7 @@ module nyl_sched_tb;
       ct_perr_entry = -1;
       gap = 0;
       in_reset = 1'b1;
+      raw_clear();
       last_progress = cycle;
     end else begin
       if (in_reset && core_ingest_tok_ready) fail("token ready in the first cycle after reset");
@@ -959,7 +1030,12 @@ module nyl_sched_tb;
         forced_cycle = cycle;
         forced_mem = cnu_term_perr_mem;
       end
-      if (sched_cnu_op_valid_s0) on_op();
+      if (sched_cnu_op_valid_s0) begin
+        on_op();
+        raw_issue();
+      end
+      if (cnu_sched_retire_valid) raw_retire();
+      if (sched_cnu_flush) raw_clear();
       if (sched_core_stall) begin
         if (first_read < 0) fail("stall before the first read");
         stall_run++;
@@ -1180,11 +1256,17 @@ module nyl_sched_tb;
     reset_for(3);
     drain();
 
-    // Random tables in slot 3, then tables that break the rules
-    for (int table_index = 0; table_index < 6; table_index++) begin
+    // Random tables in slot 3, then tables that repeat columns in every row,
+    // then repeats with one column outside the code
+    early_retires = 0;
+    repeat_reads  = 0;
+    for (int table_index = 0; table_index < 10; table_index++) begin
       sched_code random_code;
       random_code = new();
-      random_code.randomize_table($sformatf("random%0d", table_index), table_index >= 4);
+      random_code.randomize_table($sformatf("random%0d", table_index), table_index >= 4,
+                                  table_index >= 8);
+      if (table_index >= 4 && random_code.repeat_rows() == 0)
+        fail($sformatf("%s repeats no column", random_code.name));
       load_slot(3, random_code);
       for (int index = 0; index < 8; index++) begin
         add(plan_random(3));
@@ -1193,6 +1275,9 @@ module nyl_sched_tb;
       drain();
     end
     load_slot(3, file_codes[3]);
+    $display("nyl_sched_tb: repeated columns read %0d times, %0d writes retired before the last",
+             repeat_reads, early_retires);
+    if (early_retires == 0) fail("no write of a repeated column retired before the last one");
 
     // Random mix on the file codes
     gap_max = 2;

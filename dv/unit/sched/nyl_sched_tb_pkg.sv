@@ -31,8 +31,6 @@ package nyl_sched_tb_pkg;
     int    layer_first      [$];
     int    column           [$];
     int    shift            [$];
-    // Rows without repeated columns keep exact cycle checks
-    bit    exact;
 
     function int edges();
       return column.size();
@@ -46,12 +44,27 @@ package nyl_sched_tb_pkg;
         layer_first.push_back(first);
         first += degree[layer];
       end
-      exact = 1'b1;
+    endfunction
+
+    // First entry in walk order whose column is outside the code, or -1
+    function int first_bad_entry();
+      foreach (column[entry]) if (column[entry] >= cols) return entry;
+      return -1;
+    endfunction
+
+    // Rows that read one column more than once
+    function int repeat_rows();
+      int total;
+      total = 0;
       foreach (degree[layer]) begin
+        bit repeated;
+        repeated = 1'b0;
         for (int a = 0; a < degree[layer]; a++)
         for (int b = a + 1; b < degree[layer]; b++)
-        if (column[layer_first[layer]+a] == column[layer_first[layer]+b]) exact = 1'b0;
+        if (column[layer_first[layer]+a] == column[layer_first[layer]+b]) repeated = 1'b1;
+        total += int'(repeated);
       end
+      return total;
     endfunction
 
     // Reads the code design tool's text format
@@ -112,8 +125,10 @@ package nyl_sched_tb_pkg;
         $fatal(1, "%s: degrees do not add up to %0d edges", path, column.size());
     endfunction
 
-    // Random table within the code limits, optionally breaking the table rules
-    function void randomize_table(string label, bit broken);
+    // Random table within the code limits. Repeats put a column more than once
+    // in every row, and the row then often closes on a repeated column that
+    // opens the next row. A bad column puts one column outside the code.
+    function void randomize_table(string label, bit repeats, bit bad_column);
       int total;
       int pool  [$];
       name = label;
@@ -148,10 +163,22 @@ package nyl_sched_tb_pkg;
           column.push_back(pool[j]);
           shift.push_back($urandom_range(z - 1));
         end
-        if (broken) begin
+        if (repeats) begin
+          int first;
+          first = column.size() - degree[layer];
           column[column.size()-1] = column[column.size()-2];
-          if ($urandom_range(1)) column[column.size()-3] = $urandom_range(255, MaxCols);
+          for (int count = $urandom_range(2); count > 0; count--) begin
+            int later;
+            later = $urandom_range(degree[layer] - 1, 1);
+            column[first+later] = column[first+$urandom_range(later-1)];
+          end
         end
+      end
+      if (bad_column) begin
+        int entry;
+        entry = $urandom_range(total - 1);
+        if (cols < MaxCols && $urandom_range(1)) column[entry] = $urandom_range(MaxCols - 1, cols);
+        else column[entry] = $urandom_range(255, MaxCols);
       end
       index_layers();
     endfunction
