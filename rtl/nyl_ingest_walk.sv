@@ -181,14 +181,17 @@ module nyl_ingest_walk
   // Bank read
   // ===========================================================================
 
-  // A column past the code is not read, because its word was never written for
-  // this codeword and its parity is meaningless. It contributes zero signs.
+  // An entry whose column is past the code or whose shift is not below Z
+  // fails the job as a copy B error, and its column is not read, because the
+  // word belongs to no column of this codeword or lies outside the bank
   logic read_s2;
-
   logic pass_s2;
+  logic range_bad_s2;
 
+  assign range_bad_s2 = (column_s2 > ingest_walk_last_column) ||
+      ((ShiftW + 1)'(shift_s2) >= (ShiftW + 1)'(Lanes));
   assign pass_s2 = valid_s2 && advance;
-  assign read_s2 = pass_s2 && !table_perr_s2 && !error_q && column_s2 <= ingest_walk_last_column;
+  assign read_s2 = pass_s2 && !table_perr_s2 && !range_bad_s2 && !error_q;
   assign ingest_banks_rd_en = read_s2;
   assign ingest_banks_rd_addr = column_s2;
 
@@ -221,7 +224,8 @@ module nyl_ingest_walk
   // ===========================================================================
 
   // The bank error belongs to an older entry than a table error seen in the same cycle
-  assign error_detect     = (read_s3 && banks_ingest_rd_perr) || (valid_s2 && table_perr_s2);
+  assign error_detect     = (read_s3 && banks_ingest_rd_perr) ||
+      (valid_s2 && (table_perr_s2 || range_bad_s2));
   assign error_mem_detect = (read_s3 && banks_ingest_rd_perr) ? MemPosterior : MemCodeB;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -408,7 +408,7 @@ module nyl_sched
   // repeats a column never waits on itself. A flush empties the scoreboard.
   always_comb begin
     for (int unsigned column = 0; column < MaxCols; column++) begin
-      sb_set[column]   = op_issue && !head.op.void_op && (head.op.column == ColW'(column));
+      sb_set[column] = op_issue && !head.op.void_op && (head.op.column == ColW'(column));
       sb_clear[column] = cnu_sched_retire_valid && (cnu_sched_retire_column == ColW'(column)) &&
           sb_busy_q[column];
       sb_count_d[column] = flush_now ? '0 :
@@ -493,7 +493,9 @@ module nyl_sched
 
   assign cand_same_column = issue_ready_q && !head.op.void_op && (head.op.column == cand_column);
   assign cand_retired = cnu_sched_retire_valid && (cnu_sched_retire_column == cand_column) &&
-      column_bit(sb_single_q, cand_column);
+      column_bit(
+      sb_single_q, cand_column
+  );
   assign cand_busy = (column_bit(sb_busy_q, cand_column) && !cand_retired) || cand_same_column;
   assign cand_own = (!(issue_ready_q && head.op.first) && column_bit(
       sb_own_q, cand_column
