@@ -1601,6 +1601,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_soft.svh"
   `include "nyl_tb_tests_cover.svh"
   `include "nyl_tb_tests_review.svh"
+  `include "nyl_tb_tests_table.svh"
 
   // ===========================================================================
   // Test selection
@@ -1642,6 +1643,7 @@ package nyl_tb_pkg;
       "abort_walk":     test_abort_walk(env);
       "partial_walk":   test_partial_walk(env);
       "walk_parity":    test_walk_parity(env);
+      "table_entries":  test_table_entries(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
