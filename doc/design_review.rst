@@ -176,19 +176,21 @@ requirements. They are handled in the same way.
      - A read never waits on a scoreboard bit set by its own layer. After a
        copy A parity error the rest of the layer issues as void operations
        that neither wait nor set the scoreboard, so the boundary is reached.
-     - Scheduler unit test (random tables that repeat a column in a row, and
-       copy A parity stops at every layer position); top-level copy A fault
-       injection in ``parity``
+       A read of a later layer waits until every read of the column in the
+       row has retired, which the scoreboard tracks with a count per column.
+     - Scheduler unit test (random tables that repeat a column in a row,
+       checked read after write and cycle by cycle, and copy A parity stops
+       at every layer position); top-level copy A fault injection in
+       ``parity``; ``formal-sched`` with repeated columns
 
 4. Review of the input, APB, bank and code table changes
 ========================================================
 
 The cases below came from a reading of the specification after the
 back-to-back input path, the registered APB response, the sliced posterior
-banks and the packed code tables were added. Cases 13 to 20, 22 and 23 were
-worked through the RTL, and those with a test in the last column are shown by
-a directed top-level test. Case 21 and the cases marked open have not been
-finished.
+banks and the packed code tables were added. Cases 13 to 23 were worked
+through the RTL, and those with a test in the last column are shown by a
+directed top-level test. The cases marked open have not been finished.
 
 .. list-table::
    :header-rows: 1
@@ -274,10 +276,26 @@ finished.
    * - 21
      - Code table entries inside the degree sum that were never written hold
        random data, and a column at or above the code's column count might
-       hang the scoreboard or address outside a bank.
+       hang the scoreboard or address outside a bank. In the RTL nothing
+       could hang, because the scheduler leaves a column of 152 or more out
+       of its scoreboard and the walk skipped any column past the code. But
+       the core read and wrote a column between ``cols`` and 151, a bank
+       word of no column of the job, and passed a column of 152 or more to
+       the bank address unchecked. A shift of Z or more was taken modulo Z.
+       Random data with good parity and an in-range column decodes another
+       code, and the two copies can differ.
      - medium
-     - Open, not yet worked through the RTL.
-     - Open
+     - The walk checks the column and the shift of every copy B entry and
+       the scheduler the column of every copy A entry. A bad entry is handled
+       as a parity error of that copy: the job ends PARITY_ERROR with the
+       copy's memory code, the entry's bank word is never accessed, and the
+       scheduler turns the rest of the layer into void operations. An
+       in-range random entry still decodes wrongly, and its pass flag rests
+       on the zero syndrome and the CRC, as the specification now states.
+     - ``table_entries`` (column at ``cols``, column 255, shift at Z in the
+       reduced build, a copy A column made out of range by a two-bit flip,
+       an unwritten entry in each of three slots, good jobs after each);
+       scheduler unit test (a column outside the code in random tables)
    * - 22
      - Frame matching said the beats of a started frame are always accepted,
        which conflicts with ``s_axis_tready`` low during ``Hold``.

@@ -137,7 +137,7 @@ Unit                Z       Cells     In ``make pnr``
 ``nyl_out``         32      2,689     yes
 ``nyl_banks``       32      7,635     yes
 ``nyl_code_table``  none    2,000     yes
-``nyl_sched``       none    6,266     yes
+``nyl_sched``       none    13,816    yes
 ``nyl_term``        32      1,279     yes
 ``nyl_cnu``         32      47,387    yes, fails the cell count check
 ``nyl_core``        32      54,202    no, taken as its three parts

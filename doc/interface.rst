@@ -337,9 +337,32 @@ range. Each refusal completes with ``pslverr``, sets ``CODE_LOCKED`` or
 ``CODE_HEADER`` and changes nothing. Writes to a slot that no outstanding job
 uses take effect while other codes decode, and never disturb them.
 
-Firmware must place at most one nonzero at each (block row, block column),
-keep columns below ``cols`` and keep shifts below Z. A table that breaks these
-rules can decode wrongly but never hangs the block.
+Firmware must write every entry of a code before it sets the valid bit. Each
+entry is checked when it is read. An entry whose column is not below ``cols``
+or whose shift is not below Z ends the job with PARITY_ERROR, and the memory
+field names the code table copy that was read: copy B when the initial
+syndrome is computed, copy A while the job decodes. No posterior word is read
+or written for that entry, and the next job starts normally. An entry that
+was never written holds random data, which can differ between the two
+copies. It ends the job in the same way when its parity or its column is
+wrong, or its shift in copy B. Otherwise the job decodes a code other than
+the intended one, and a shift of Z or more in copy A alone is taken modulo
+Z. The pass flag still needs a zero syndrome and a matching CRC, so such a
+job can end SUCCESS only if the CRC-32 accepts a wrong payload.
+
+A block row may hold more than one nonzero in the same block column. The
+check equations of that row then hold the modulo-2 sum of those circulants,
+so two entries with the same shift cancel, and the initial syndrome and the
+convergence test use that sum. The decoder treats each entry as its own edge
+of the layered schedule. Every entry of the row reads the column's posterior
+before any of them writes it back, the check messages of all of them are
+kept, and the write-backs follow table order. Each lane of the column
+therefore keeps the value written by the row's last entry on that column
+(or by an earlier entry when early decision masks the last write of the
+lane), and the posterior updates of the other entries are lost for that
+layer. A later layer reads the column only after every write of it has
+committed. Such a code decodes worse than its matrix suggests, but the pass
+flag still needs a zero syndrome and a matching CRC.
 
 4.7 Performance counters
 ------------------------
@@ -556,9 +579,11 @@ initial syndrome is being computed, which is the job whose frame has just
 ended, not the job whose frame is loading. One in copy A, the sign memory, the magnitude memory, the Q FIFO or
 the posterior bank held by the core fails the job being decoded, which stops
 at the next layer boundary. One in the bank being streamed closes the frame
-early. No parity error is raised on a word that was not written for its
-current use. The initial syndrome is computed only for a job whose full frame
-was loaded, so a job that ends without its full frame (aborted while LOADING,
+early. A code table entry whose column is out of range, or in copy B whose
+shift is out of range (section 4.6), is treated as a parity error of the
+copy that read it. No parity error is raised on a word that was not written
+for its current use. The initial syndrome is computed only for a job whose
+full frame was loaded, so a job that ends without its full frame (aborted while LOADING,
 or a frame of the wrong length) reads no bank word and completes ABORTED or
 INPUT_ERROR.
 
@@ -575,7 +600,8 @@ Code   Name              Meaning
 2      ``LIMIT``         The iteration limit was reached without convergence
 3      ``STALL``         The unsatisfied-check count stopped falling
 4      ``ABORTED``       Aborted by firmware
-5      ``PARITY_ERROR``  A memory parity error, see the memory field
+5      ``PARITY_ERROR``  A memory parity error or a code table entry out of range,
+                         see the memory field
 6      ``INPUT_ERROR``   Frame missing, or frame of the wrong length
 =====  ================  ==========================================================
 

@@ -119,7 +119,9 @@ No word is read with its parity checked before it was written for its current
 use. ``nyl_ingest`` writes every posterior word of a codeword before any
 read. The core ignores the sign and magnitude memories in the first
 iteration, when every layer is unvisited, and does not check their parity
-then. Code table entries past a row's degree are never read.
+then. Code table entries past a code's degree sum are never read. An entry
+inside the sum that was never written is read, and its random parity or
+range is caught as described in sections 3.4 and 4.2.
 
 3. Top-level flow
 =================
@@ -294,6 +296,12 @@ discard. While ``s_axis_tready`` is low in ``Idle``, the registered tag of the
 waiting beat is looked up in the same way (a probe), and a discard raises
 ``s_axis_tready`` for the next cycle only.
 
+The walk checks every table entry it reads. An entry with a parity error,
+a column past the code's last column or a shift not below Z ends the walk
+with a copy B error, and its bank word is not read, because it belongs to no
+column of the codeword or lies outside the bank. The job then completes
+PARITY_ERROR without entering the core.
+
 The bank port of ``nyl_ingest`` has one bank select. A column write comes one
 cycle after its last plane and takes the port, so the walk holds its table
 read and bank read stages in that cycle. The walk is delayed by at most one
@@ -348,18 +356,35 @@ per-codeword test of the iteration length checks them.
 It prefetches the table so that one operation can issue every cycle. An
 operation issues when all of the following hold:
 
-* the scoreboard bit of its column is clear, or was set by an operation of
-  the same layer (a table that repeats a column in a row must not hang the
-  core);
+* no read of its column is outstanding, or its column was read by an
+  earlier operation of the same layer (a row that repeats a column never
+  waits on itself);
 * fewer than ``QFifoDepth`` operations are issued and not yet popped;
 * for the first operation of a layer s, the write pass of layer s - 2 has
   popped its last entry (at most two finished records wait for their write
   pass).
 
-The scoreboard holds one bit per block column, set when a read of the
-column issues and cleared when the write-pass slot of that read retires at
-``w5``, whether it was written, masked or squashed. A cycle in which the next
+The scoreboard holds a count per block column of the reads issued and not
+yet retired. A read of the column adds one, and the write-pass slot of a read
+takes one away when it retires at ``w5``, whether it was written, masked or
+squashed. A row that repeats a column leaves several reads of it
+outstanding, and the next layer's read of the column waits for the last of
+them, so the earlier retires do not release it. Because a read of another
+layer visit waits for a count of zero, a count never exceeds a row degree
+and takes six bits. A busy bit and a count-of-one bit per column are kept in
+flops beside the counts, because the issue decision is made a cycle ahead
+from flops and must see a retire that ends a count. A void operation never
+adds to a count, and its retire finds every count at zero, since retires come
+in issue order and nothing issues after it. A cycle in which the next
 operation is held only by the scoreboard counts as a stall.
+
+Each entry read from copy A is checked against the code's column count. An
+entry with a parity error or a column not below ``cols`` is reported to
+``nyl_term`` as a copy A parity error and becomes a ``void_op``. The shift is
+not checked here, because ``nyl_sched`` has no lane count and a shift of Z or
+more is taken modulo Z by ``nyl_shift``, which neither hangs nor addresses
+outside the bank. Copy B, which the initial syndrome walk reads first, checks
+the shift as well (section 3.4).
 
 Iterations are numbered from 1 in ``nyl_op_t.iteration``. ``fresh`` is set
 on operations of the first iteration, when every layer is unvisited. ``void_op`` marks an operation issued only to complete a layer,
@@ -387,9 +412,10 @@ token to ``nyl_out``. The scoreboard, the Q FIFO and the records are empty
 when the next codeword issues its first read, and the checker asserts it.
 
 An abort or a parity error is taken by ``nyl_term`` into the next verdict.
-After a copy A parity error ``nyl_sched`` issues the rest of the current
-layer as ``void_op`` operations that neither wait on nor set the scoreboard,
-so the layer boundary is always reached.
+After a copy A parity error or a column outside the code, ``nyl_sched``
+issues the rest of the current layer as ``void_op`` operations that neither
+wait on nor count in the scoreboard, so the layer boundary is always
+reached.
 
 4.4 Core signals
 ----------------

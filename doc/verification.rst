@@ -131,6 +131,19 @@ The minimal build keeps the flop arrays, so both wrapper variants run in
 ``make test``. The unit test of ``nyl_cnu`` uses the macro models and the core
 test of the ``nyl_sched`` unit test uses the flop arrays.
 
+The ``nyl_sched`` unit test checks the issue cycle and stall count of every
+operation against an issue model of the rules of the microarchitecture
+specification, section 4.2, on the codes of ``dv/tests/cases`` and on random
+tables. Four random tables follow the code rules, six repeat a column in
+every row, often closing a row on a repeated column that opens the next, and
+two of the six also hold one column outside the code, which must stop the job
+as a copy A parity error at its first read. A monitor holds every issued
+read until its write slot retires and fails a read of a column that a
+write of another layer visit still holds, also when that write retires in
+the same cycle. The test fails if no write of a repeated column retires
+before the last one. The scoreboard that cleared a column at its first
+retire fails it.
+
 2. Checks on every run
 ======================
 
@@ -437,6 +450,21 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        count, final count and frame match the model.
      - Interface specification, section 4.2 (limit field range)
      - reduced
+   * - ``table_entries``
+     - A code table entry written with the column count as its column, one
+       with column 255 and, in the reduced build, one with shift Z. Each job
+       must complete PARITY_ERROR with the copy B memory code and no frame.
+       Then a copy A entry is given a column outside the code by flipping
+       its top column bit and a shift bit, which keeps its parity, and the
+       job must complete PARITY_ERROR with the copy A code. Last, one entry
+       of each of slots 1 to 3 is left unwritten since reset. Its random
+       contents decide the outcome, so the poller is stopped and the test
+       takes the record itself: PARITY_ERROR must name a code table copy,
+       and SUCCESS, CRC_FAIL, LIMIT and STALL must stream a full frame whose
+       pass flag is set only for SUCCESS, with a matching CRC. The code is
+       written again and two good jobs must decode after every case.
+     - Interface specification, section 4.6; design review case 21
+     - default, minimal, reduced
 
 3.1 Fault hooks
 ---------------
@@ -811,7 +839,10 @@ that fails, ends undecided or cannot run fails ``make formal``.
 
 The proofs are given in the table below. Runtimes are wall times of one
 ``make -j2 formal`` run, with two proofs running alongside each other on a
-shared 8-core machine whose load average was about 10.
+shared 8-core machine whose load average was about 10. The three scheduler
+proofs were run again one at a time after the scoreboard began to count
+repeated reads, at a load average of 30 to 47, and their figures come from
+that run. ``formal-sched`` has its own time-out of 1,500 s.
 
 ========================  ==============================  =============  ======================  =========
 Target                    Unit and size                   Engine         Result                  Runtime
@@ -823,13 +854,13 @@ Target                    Unit and size                   Engine         Result 
 ``formal-banks_slices``   ``nyl_banks``, 64 lanes in two  smtbmc, yices  k-induction, depth 2    593 s
                           slices per bank, one tracked
                           column
-``formal-sched``          ``nyl_sched`` with a timing     smtbmc, yices  k-induction, depth 6    110 s
+``formal-sched``          ``nyl_sched`` with a timing     smtbmc, yices  k-induction, depth 6    547 s
                           model of ``nyl_cnu``, up to 4
                           layers of up to 4 entries over
                           4 columns, one tracked column
-``formal-sched_small``    As above, up to 2 layers of up  smtbmc, yices  k-induction, depth 6    32 s
+``formal-sched_small``    As above, up to 2 layers of up  smtbmc, yices  k-induction, depth 6    101 s
                           to 2 entries over 2 columns
-``formal-sched_stop``     Stop bound at the size of       smtbmc, yices  k-induction, depth 18   84 s
+``formal-sched_stop``     Stop bound at the size of       smtbmc, yices  k-induction, depth 18   276 s
                           ``formal-sched_small``
 ``formal-out``            ``nyl_out``, 32 lanes, codes    abc pdr        Proven (PDR)            34 s
                           of up to 3 information columns
@@ -840,11 +871,12 @@ of the same name with the suffix ``_cover``, so that a proof whose
 assumptions exclude the behaviour of interest fails. They reach a tracked
 completion with a job ahead of it and the pop of its record (step 8), an
 output read of a written word after two hand-overs (step 5), a scoreboard
-stall with the tracked column outstanding and a stop that reaches the
-hand-over (steps 7 and 20 at the small scheduler size), and a close beat,
+stall with the tracked column outstanding, one with two reads of it
+outstanding from a row that repeats it, and a stop that reaches the
+hand-over (steps 7, 8 and 20 at the small scheduler size), and a close beat,
 a TLAST beat with the pass flag and a SUCCESS record (steps 6 to 9). The
 cover targets took 18 s (jobq), 1 s (banks), 13 s (sched) and 5 s (out)
-in the same run.
+in the same run, and the scheduler cover 26 s in the later run.
 
 The unit sizes are fixed by the package where the unit allows no other.
 ``nyl_jobq`` keeps its 16 slots and 256 tags, and ``nyl_banks`` its 152
@@ -859,9 +891,13 @@ proven for each slice of each bank, and the data properties for every lane,
 so a slice that routed by a stale or another slice's owner copy would fail.
 The 64-lane proof takes several minutes and has its own time-out of 1,500 s
 in ``dv/formal/formal.mk``. Its assumptions are those of ``formal-banks``,
-which its cover run reaches at one lane, so it has no cover target. The scheduler proof reads free columns and shifts on every
-table read, so it covers every code table of that shape in which the
-columns of a layer are distinct.
+which its cover run reaches at one lane, so it has no cover target.
+
+The scheduler proof reads free columns and shifts on every table read, so it
+covers every code table of that shape inside the code's columns, including
+rows that repeat a column. A repeated column leaves several reads of it
+outstanding, and the proof tracks their count against the scheduler's count
+for the column.
 
 6.2 Properties
 --------------
@@ -937,8 +973,8 @@ jobq       ``nyl_out`` offers a completion only for the head slot after its job 
 banks      A bank is claimed only when free, its token comes from ``nyl_ingest`` only while
            it loads, from the core only while it decodes, and it is released only from
            output
-sched      Tokens are held until taken. The code has 1 to 4 layers of 1 to 4 entries with
-           distinct columns in a layer. The timing model pops a finished layer one entry per
+sched      Tokens are held until taken. The code has 1 to 4 layers of 1 to 4 entries, with
+           columns inside the code. The timing model pops a finished layer one entry per
            cycle from the cycle after its last read stage, commits five cycles after a pop
            and reports the flip of a layer's last entry two cycles before its verdict. A
            parity error in copy A forces the next verdict to stop.
@@ -956,11 +992,10 @@ The following are not covered by the proofs:
   same checker assertions. The stop bound is proven for the timing model of
   ``nyl_cnu`` with degrees of at most 2, and is checked against the real
   unit in simulation.
-* ``a_track_raw`` skips a job whose table repeats a column in a row. The
-  interface specification, section 4.6, allows such a table to decode
-  wrongly, and the scheduler proof found that it can break the read-after-
-  write rule (a write of the repeated column retires early and clears the
-  scoreboard bit while the second write is outstanding).
+* Columns outside the code, like copy A parity errors, make void
+  operations, so the proof leaves them to simulation. The scheduler unit
+  test puts one into random tables that repeat columns and checks every
+  issue cycle against its model.
 * The frame bound is proven for codes of up to 3 information columns and is
   checked in simulation for every code at the frame's beats plus five ready
   cycles.
@@ -979,9 +1014,10 @@ The following are not covered by the proofs:
 example ``make formal-sched``). Each proof runs in
 ``build/formal/<proof>`` and logs to ``build/formal/<proof>.log``. A proof
 passes only when ``sby`` exits cleanly and reports PASS. ``make -j2 formal``
-took 595 s of wall time on the shared machine, cover targets included. The
-64-lane bank proof is listed first, so it starts at once and sets the wall
-time.
+took 595 s of wall time on the shared machine, cover targets included, with
+the scheduler proofs as they stood before repeated columns were admitted.
+The whole target has not been timed since. The 64-lane bank proof is listed
+first, so it starts at once and sets the wall time.
 
 7. Mutants
 ==========

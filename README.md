@@ -155,9 +155,10 @@ fails, or a weakness found in review, with its reason.
 | Gate-level check is a register test | `make gls` runs its own reset and register test on the reduced netlist, not one of the decode tests of the top-level testbench. The macro models start from random contents rather than X. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | `abort_offered` fails | The sweep does not yet place a first beat two cycles after the abort's access cycle, so the test fails its own reach check. Its status and fence checks pass. |
-| Design review cases 17 and 21 open | The probe of a waiting first beat has no directed test, and code table entries that were never written have not been worked through the RTL. A transfer cut by reset has no directed test. |
+| Design review case 17 open | The probe of a waiting first beat has no directed test. A transfer cut by reset has no directed test. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
-| Scheduler read-after-write with repeated columns | A table that repeats a column within a row can let a later layer read before the second write of that column retires. The specification allows such a table to decode wrongly but never hang, and the proof assumes distinct columns. |
+| Repeated columns not checked end to end | The interface specification admits a row that repeats a column and states its outcome, and the scheduler proof and unit test check its read-after-write order and issue cycles. The reference model refuses such a table, so no top-level test decodes one against the model. |
+| Unwritten code table entries can decode wrongly | An entry that firmware never wrote holds random data. Bad parity or a column or shift out of range ends the job PARITY_ERROR, but an in-range entry with good parity decodes another code, and only the zero syndrome and the CRC guard its pass flag. The scheduler checks the column but not the shift of copy A, because it has no lane count, so a copy A shift of Z or more that copy B does not share is taken modulo Z. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
