@@ -295,7 +295,8 @@ directed top-level test. The cases marked open have not been finished.
      - ``table_entries`` (column at ``cols``, column 255, shift at Z in the
        reduced build, a copy A column made out of range by a two-bit flip,
        an unwritten entry in each of three slots, good jobs after each);
-       scheduler unit test (a column outside the code in random tables)
+       scheduler unit test (a column outside the code in random tables);
+       ``a_column_in_code`` of the scheduler checker on every run
    * - 22
      - Frame matching said the beats of a started frame are always accepted,
        which conflicts with ``s_axis_tready`` low during ``Hold``.

@@ -109,6 +109,10 @@ module nyl_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cnu_sched_layer_popped |-> cnu_sched_pop && open_q != '0);
 
+  a_column_in_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && !op.void_op |-> op.column < nyl_sched.hdr_q.cols);
+
   a_perr_void :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_term_perr_valid |-> op_valid && op.void_op);
