@@ -18,11 +18,16 @@ module fakeram7_256x256 (
   logic [Bits-1:0] mem       [Words];
   logic            read_held;
 
+  // Unknown in a four-state simulator that starts every flop unknown
   function automatic logic [Bits-1:0] random_word();
     logic [Bits-1:0] word;
+`ifdef NYL_MACRO_X_START
+    word = 'x;
+`else
     for (int unsigned part = 0; part < Bits / 32; part++) begin
       word[part*32+:32] = $urandom;
     end
+`endif
     return word;
   endfunction
 

@@ -21,8 +21,13 @@ module fakeregfile_128x64 (
   logic [Bits-1:0] mem       [Words];
   logic            read_held;
 
+  // Unknown in a four-state simulator that starts every flop unknown
   function automatic logic [Bits-1:0] random_word();
+`ifdef NYL_MACRO_X_START
+    return 'x;
+`else
     return {$urandom, $urandom};
+`endif
   endfunction
 
   // ===========================================================================
