@@ -34,13 +34,20 @@ module nyl_tb;
 
   assign out_if.tdata = 256'(out_data);
 
+`ifndef NYL_NETLIST
   nyl_tb_cover #(.LANES(LANES), .ED(ED)) u_cover (.clk(clk));
+`endif
 
-  nyl_top #(
+  // A netlist has its build options fixed and takes no parameters
+  nyl_top
+`ifndef NYL_NETLIST
+  #(
       .Lanes        (LANES),
       .EarlyDecision(ED),
       .SoftInput    (SOFT)
-  ) dut (
+  )
+`endif
+  dut (
       .clk          (clk),
       .rst_n        (ctrl_if.rst_n),
       .psel         (apb_if.psel),
@@ -68,6 +75,7 @@ module nyl_tb;
   );
 
   // Token and completion hand-overs, for timing and job state only
+`ifndef NYL_NETLIST
   assign probe_if.core_take     = dut.ingest_core_tok_valid && dut.core_ingest_tok_ready;
   assign probe_if.core_take_tag = dut.ingest_core_tok.job.desc.tag;
   assign probe_if.out_take      = dut.core_out_tok_valid && dut.out_core_tok_ready;
@@ -76,6 +84,17 @@ module nyl_tb;
   assign probe_if.cpl_push_tag  = dut.out_jobq_cpl.tag;
   assign probe_if.bank_claim    = dut.ingest_banks_claim_valid;
   assign probe_if.bank_release  = dut.out_ingest_release_valid;
+`else
+  // A netlist has no hand-overs to watch, so the probe stays idle
+  assign probe_if.core_take     = 1'b0;
+  assign probe_if.core_take_tag = '0;
+  assign probe_if.out_take      = 1'b0;
+  assign probe_if.out_take_tag  = '0;
+  assign probe_if.cpl_push      = 1'b0;
+  assign probe_if.cpl_push_tag  = '0;
+  assign probe_if.bank_claim    = 1'b0;
+  assign probe_if.bank_release  = 1'b0;
+`endif
 
   // ===========================================================================
   // Reset window
@@ -172,6 +191,7 @@ module nyl_tb;
   cover property (@(posedge clk) disable iff (in_reset)
                   out_if.tvalid && out_if.tready && out_if.tlast && !out_if.tuser);
 
+`ifndef NYL_NETLIST
   // The interface specification sets no gap between output frames, so this
   // point asks for the next frame after a TLAST beat taken while the next
   // job waits decoded, with the sink ready until its first beat is taken
@@ -193,6 +213,7 @@ module nyl_tb;
   output_back_to_back_c :
   cover property (@(posedge clk) disable iff (in_reset)
                   next_frame_waiting_q && out_if.tvalid && out_if.tready);
+`endif
 
   apb_error_c :
   cover property (@(posedge clk) disable iff (in_reset)
@@ -209,6 +230,7 @@ module nyl_tb;
   // Fault hooks
   // ===========================================================================
 
+`ifndef NYL_NETLIST
   // Flip between clock edges, so no read or write of the same cycle races it
   always @(negedge clk) begin
     while (fault_requests.size() != 0) begin
@@ -225,6 +247,15 @@ module nyl_tb;
       endcase
     end
   end
+`else
+  // The macros of a netlist are not reached by name, so a fault request fails
+  always @(negedge clk) begin
+    if (fault_requests.size() != 0) begin
+      fail("fault injection needs the RTL build");
+      fault_requests.delete();
+    end
+  end
+`endif
 
   // ===========================================================================
   // Cycle count and watchdog

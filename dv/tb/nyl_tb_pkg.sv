@@ -1123,7 +1123,9 @@ package nyl_tb_pkg;
         source.run();
         sink.run();
         board.run();
+`ifndef NYL_NETLIST
         probe.run();
+`endif
       join_none
     endtask
 
@@ -1607,6 +1609,14 @@ package nyl_tb_pkg;
   // ===========================================================================
 
   task automatic run_test(nyl_env env);
+`ifdef NYL_NETLIST
+    // A netlist has no probes or fault hooks, so only tests that check at the
+    // ports alone may run on it
+    if (env.test_name != "reduced_smoke") begin
+      fail($sformatf("test %s needs the RTL build", env.test_name));
+      return;
+    end
+`endif
     env.begin_test();
     case (env.test_name)
       "smoke":          test_smoke(env);
