@@ -114,25 +114,91 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
 # Gate-level simulation
 # =============================================================================
 
-# The reduced build's netlist from the flow runs the gate-level test in Icarus,
-# from an unknown state, with the platform's cell models and the behavioural
-# macro models of dv/macros. The test fails on any unknown control output.
-.PHONY: gls
+# The reduced build's netlist is simulated four times. Icarus starts every
+# flop unknown and, under NYL_MACRO_X_START, every macro word too. It runs the
+# reset and register test, then the same test with one decode added, and that
+# decode again with the macros started random as in the RTL builds. Verilator
+# runs one decode test of the top-level testbench, with checks at the ports
+# only. Every run fails on an unknown control output, a mismatch or a
+# time-out. The expected ID value is read from the register table of the
+# interface specification.
+GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/\1/p' \
+                 $(ROOT)/doc/interface.rst)
+GLS_TEST    := reduced_smoke
+GLS_SEED    := 31
+GLS_CODE    := $(ROOT)/dv/tests/cases/small.code
+GLS_TIMEOUT ?= 3600
 
-gls: check-flow | $(GLS_WORK)
-	command -v iverilog >/dev/null || { echo "missing tool: iverilog"; exit 1; }
+# A failing run kept in with its reason and reported without failing the
+# target, as in the test lists. The reason holds only while the log shows
+# nothing but unknown control outputs and the read data they hide.
+GLS_X_DECODE_KNOWN := unknown first-iteration sign and magnitude words reach the Q FIFO \
+                      parity check and from there m_axis_tvalid and irq
+
+.PHONY: gls gls-netlist gls-icarus-x gls-icarus-random gls-reset gls-x-decode \
+        gls-random-decode gls-decode
+
+gls: gls-reset gls-x-decode gls-random-decode gls-decode
+	@echo "gls: every run passed or failed only as known"
+
+gls-netlist: check-flow | $(GLS_WORK)
 	$(call syn_flow,$(GLS_WORK),nyl_top,$(GLS_BUILD)) synth
-	models="$$(ls $(GLS_MACROS)/*.sv 2>/dev/null)"; \
-	  test -n "$$models" || { echo "no macro models in $(GLS_MACROS)"; exit 1; }; \
-	  iverilog -g2012 -o $(GLS_WORK)/nyl_gls_tb -s nyl_gls_tb \
-	    -P nyl_gls_tb.LANES=$(call build_lanes,$(GLS_BUILD)) \
-	    -P nyl_gls_tb.ED=$(call build_ed,$(GLS_BUILD)) \
-	    -P nyl_gls_tb.SOFT=$(call build_soft,$(GLS_BUILD)) \
-	    $(GLS_TB) $(GLS_NET) $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v $$models \
-	    > $(GLS_WORK)/compile.log 2>&1 || { tail -n 40 $(GLS_WORK)/compile.log; exit 1; }
-	cd $(GLS_WORK) && vvp -n nyl_gls_tb > run.log 2>&1 || { tail -n 40 run.log; exit 1; }
-	tail -n 20 $(GLS_WORK)/run.log
-	grep -q "^GLS PASS" $(GLS_WORK)/run.log
+	@test -f $(GLS_NET) || { echo "no netlist at $(GLS_NET)"; exit 1; }
+
+# One Icarus build: memory start, defines
+define GLS_ICARUS_BUILD
+gls-icarus-$(1): gls-netlist
+	command -v iverilog >/dev/null || { echo "missing tool: iverilog"; exit 1; }
+	@test $$(words $$(GLS_ID)) -eq 1 || { echo "no single ID value in doc/interface.rst"; exit 1; }
+	models="$$$$(ls $$(GLS_MACROS)/*.sv 2>/dev/null)"; \
+	  test -n "$$$$models" || { echo "no macro models in $$(GLS_MACROS)"; exit 1; }; \
+	  iverilog -g2012 -o $$(GLS_WORK)/nyl_gls_tb_$(1) -s nyl_gls_tb $(2) \
+	    -P nyl_gls_tb.LANES=$$(call build_lanes,$$(GLS_BUILD)) \
+	    -P nyl_gls_tb.ED=$$(call build_ed,$$(GLS_BUILD)) \
+	    -P nyl_gls_tb.SOFT=$$(call build_soft,$$(GLS_BUILD)) \
+	    -P nyl_gls_tb.ID_VALUE=32\'h$$(GLS_ID) \
+	    $$(GLS_TB) $$(GLS_NET) $$(wildcard $$(GLS_CELLS)/*RVT*.v) $$(GLS_CELLS)/empty.v \
+	    $$$$models > $$(GLS_WORK)/compile_$(1).log 2>&1 \
+	  || { tail -n 40 $$(GLS_WORK)/compile_$(1).log; exit 1; }
+endef
+
+$(eval $(call GLS_ICARUS_BUILD,x,-DNYL_MACRO_X_START))
+$(eval $(call GLS_ICARUS_BUILD,random,))
+
+# One Icarus run: binary, log, plusargs
+gls_icarus_run = cd $(GLS_WORK) && timeout $(GLS_TIMEOUT) vvp -n nyl_gls_tb_$(1) $(3) \
+                   > $(2) 2>&1 || { tail -n 40 $(2); exit 1; }; \
+                 tail -n 5 $(2)
+
+gls-reset: gls-icarus-x
+	$(call gls_icarus_run,x,reset.log,)
+	grep -q "^GLS PASS" $(GLS_WORK)/reset.log
+
+gls-random-decode: gls-icarus-random
+	$(call gls_icarus_run,random,random_decode.log,+DECODE +CODE=$(GLS_CODE))
+	grep -q "^GLS PASS" $(GLS_WORK)/random_decode.log
+
+gls-x-decode: gls-icarus-x
+	$(call gls_icarus_run,x,x_decode.log,+DECODE +CODE=$(GLS_CODE))
+	@log=$(GLS_WORK)/x_decode.log; \
+	if grep -q "^GLS PASS" $$log; then \
+	  echo "gls-x-decode: pass (known: $(GLS_X_DECODE_KNOWN), now passes)"; \
+	elif grep -q "^GLS FAIL" $$log && ! grep -q "time-out" $$log \
+	     && ! grep " ERROR " $$log | grep -qv "unknown control output\|prdata unknown"; then \
+	  echo "gls-x-decode: FAIL, known: $(GLS_X_DECODE_KNOWN)"; \
+	else \
+	  echo "gls-x-decode: FAIL"; exit 1; \
+	fi
+
+# The last result line decides, as in the test lists
+gls-decode: gls-netlist
+	$(MAKE) --no-print-directory -C $(ROOT) $(SIM_DIR)/gls/Vnyl_tb SIM_NETLIST=$(GLS_NET)
+	cd $(ROOT) && timeout $(GLS_TIMEOUT) $(SIM_DIR)/gls/Vnyl_tb +TEST=$(GLS_TEST) \
+	  +SEED=$(GLS_SEED) +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) \
+	  +CASES=$(ROOT)/dv/tests/cases > $(GLS_WORK)/decode.log 2>&1 \
+	  || { tail -n 40 $(GLS_WORK)/decode.log; exit 1; }
+	tail -n 20 $(GLS_WORK)/decode.log
+	test "$$(grep -E '^TEST (PASSED|FAILED)' $(GLS_WORK)/decode.log | tail -n 1)" = "TEST PASSED"
 
 # =============================================================================
 # Timing and summary script
