@@ -60,21 +60,31 @@ $(SIM_DIR)/%/Vnyl_tb: $(SIM_SOURCES)
 # cell models and the macro models. NYL_NETLIST leaves out the internal probes,
 # the fault hooks and the cover module, and no checker is bound, so a test
 # checks at the ports only. make gls passes the netlist in SIM_NETLIST. The
-# netlist gives about 170 MB of C++, so the build runs on two jobs and without
-# optimization, which keeps the compile to minutes.
+# platform's flop cells are replaced by the models of dv/gls, and the build
+# fails on any other flop, latch or clock gate cell. The netlist gives about
+# 170 MB of C++, so the build runs on two jobs and without optimization, which
+# keeps the compile to minutes.
 SIM_NETLIST ?=
 SIM_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SIM_FLOPS   := DFFHQx4_ASAP7_75t_R DFFASRHQNx1_ASAP7_75t_R
 gls_SIM     := -GLANES=32 -GED=1 -GSOFT=1 +define+NYL_NETLIST $(MACRO_MODELS)
 GLS_FLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_tb \
                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-$(SIM_DIR)/gls/Vnyl_tb: $(SIM_SOURCES) $(SIM_NETLIST) $(ROOT)/dv/gls/nyl_gls.vlt
+$(SIM_DIR)/gls/Vnyl_tb: $(SIM_SOURCES) $(SIM_NETLIST) $(ROOT)/dv/gls/nyl_gls.vlt \
+                        $(ROOT)/dv/gls/nyl_gls_flops.sv
 	test -f "$(SIM_NETLIST)" || { echo "no netlist at '$(SIM_NETLIST)'"; exit 1; }
 	test -f "$(SIM_CELLS)/empty.v" || { echo "no cell models in '$(SIM_CELLS)'"; exit 1; }
+	sequential="$$(grep -oE '^ +(DFF|SDF|DHL|DLL|ICG)[A-Za-z0-9]*_ASAP7_75t_R ' $(SIM_NETLIST) \
+	  | tr -d ' ' | sort -u)"; \
+	  for cell in $$sequential; do \
+	    case " $(SIM_FLOPS) " in *" $$cell "*) ;; *) echo "no flop model for $$cell"; exit 1;; esac; \
+	  done
 	mkdir -p $(SIM_DIR)/gls
 	verilator $(GLS_FLAGS) $(gls_SIM) -Mdir $(SIM_DIR)/gls -o Vnyl_tb \
 	  $(ROOT)/dv/tb/nyl_tb.vlt $(ROOT)/dv/gls/nyl_gls.vlt $(ROOT)/rtl/nyl_pkg.sv \
-	  $(SIM_NETLIST) $(wildcard $(SIM_CELLS)/*RVT*.v) $(SIM_CELLS)/empty.v \
+	  $(SIM_NETLIST) $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(SIM_CELLS)/*RVT*.v)) \
+	  $(SIM_CELLS)/empty.v $(ROOT)/dv/gls/nyl_gls_flops.sv \
 	  -F $(ROOT)/dv/tb/nyl_tb.f \
 	  > $(SIM_DIR)/gls/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/gls/build.log; exit 1; }
 
