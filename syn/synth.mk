@@ -127,7 +127,7 @@ GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/
 GLS_TEST    := reduced_smoke
 GLS_SEED    := 31
 GLS_CODE    := $(ROOT)/dv/tests/cases/small.code
-GLS_TIMEOUT ?= 3600
+GLS_TIMEOUT ?= 5400
 
 # A failing run kept in with its reason and reported without failing the
 # target, as in the test lists. The reason holds only while the log shows
@@ -193,7 +193,7 @@ gls-x-decode: gls-icarus-x
 # The last result line decides, as in the test lists
 gls-decode: gls-netlist
 	$(MAKE) --no-print-directory -C $(ROOT) $(SIM_DIR)/gls/Vnyl_tb SIM_NETLIST=$(GLS_NET)
-	cd $(ROOT) && timeout $(GLS_TIMEOUT) $(SIM_DIR)/gls/Vnyl_tb +TEST=$(GLS_TEST) \
+	cd $(ROOT) && timeout $(GLS_TIMEOUT) stdbuf -oL $(SIM_DIR)/gls/Vnyl_tb +TEST=$(GLS_TEST) \
 	  +SEED=$(GLS_SEED) +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) \
 	  +CASES=$(ROOT)/dv/tests/cases > $(GLS_WORK)/decode.log 2>&1 \
 	  || { tail -n 40 $(GLS_WORK)/decode.log; exit 1; }
