@@ -62,7 +62,7 @@ $(SIM_DIR)/%/Vnyl_tb: $(SIM_SOURCES)
 # checks at the ports only. make gls passes the netlist in SIM_NETLIST. The
 # platform's flop cells are replaced by the models of dv/gls, and the build
 # fails on any other flop, latch or clock gate cell. The netlist gives about
-# 170 MB of C++, so the build runs on two jobs and without optimization, which
+# 50 MB of C++, so the build runs on two jobs and without optimization, which
 # keeps the compile to minutes.
 SIM_NETLIST ?=
 SIM_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
