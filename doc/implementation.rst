@@ -189,27 +189,145 @@ been laid out, and ``nyl_jobq`` not again since its constraints changed.
 5. Gate-level test
 ==================
 
-``make gls`` synthesizes the reduced build and simulates its netlist in
-Icarus Verilog with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and
-the behavioural macro models of ``dv/macros``. Every flop and macro starts
-from an unknown state. The test ``nyl_gls_tb`` holds ``rst_n`` low for four
-cycles, releases it and then:
+``make gls`` synthesizes the reduced build (Z = 32, early decision and soft
+input) with the flow's Yosys step and simulates its netlist
+(``1_2_yosys.v``) with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``)
+and the behavioural macro models of ``dv/macros``. The netlist has 94,981
+cells: 94,911 standard cells, of which 11,302 are flops (2,680 with
+asynchronous reset), and 70 macros (67 ``fakeregfile_128x64`` and 3
+``fakeram7_64x256``). The simulations are zero-delay, and the specify blocks
+of the cell models are ignored.
+
+The runs of ``make gls`` are given in the table below. Each can also be
+started alone by its target.
+
+=======================  =========  ======================================  ===========================
+Target                   Simulator  Start state                             Test
+=======================  =========  ======================================  ===========================
+``gls-reset``            Icarus     Every flop and macro word unknown       Reset and registers
+``gls-x-decode``         Icarus     Every flop and macro word unknown       Reset, registers, one job
+``gls-random-decode``    Icarus     Flops unknown, macro words random       Reset, registers, one job
+``gls-decode``           Verilator  Flops and macro words random            ``reduced_smoke``, seed 31
+=======================  =========  ======================================  ===========================
+
+Every run fails on an unknown control output, a mismatch against its
+reference, a compile failure or a time-out (``GLS_TIMEOUT``, 5,400 s per
+run), and ``make gls`` fails when the netlist is missing. A run that fails
+for its recorded reason only is reported as a known failure and does not
+fail the target, as in the test lists. The one known failure is
+``gls-x-decode``, described in section 5.3.
+
+5.1 Icarus test
+---------------
+
+``nyl_gls_tb`` drives the ports of the netlist only. It holds ``rst_n`` low
+for four cycles, releases it and then:
 
 * checks that ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axis_tvalid``
   and ``irq`` are known in every cycle from the end of reset, and low in
   reset where the interface specification says so,
 * reads ``ID``, ``CAPABILITY``, ``LIMITS``, ``QUEUE_STATUS``,
   ``ERR_STATUS`` and ``IRQ_STATUS`` and compares them with their reset
-  values,
+  values, with the ``ID`` value taken from the register table of the
+  interface specification by ``make gls``,
 * makes a read of an unmapped offset, checks ``pslverr``, the
   ``BAD_ACCESS`` bit and the ``ERROR`` interrupt cause, enables the cause,
   checks ``irq`` and clears the bit again.
 
-The test fails on any unknown control output, any mismatch or a time-out.
-No decode runs at gate level. On the current sources the reduced netlist has
-94,316 cells, of which 67 are ``fakeregfile_128x64`` and 3 are
-``fakeram7_64x256`` macros, and the test passes in 168 ns of simulated time.
+With ``+DECODE`` it then loads the code ``small`` (read from the test cases)
+into slot 0 and runs one hard-read job on the all-zero codeword with its
+first bit read as a one. Every output beat must be known and zero, carry
+the job tag and end with TLAST on the eighth beat with the pass flag clear.
+The completion record must show the tag, ``CRC_FAIL`` (the all-zero payload
+never passes its CRC), between 1 and 10 iterations and an unsatisfied-check
+count of zero, and the queues and ``ERR_STATUS`` must be empty afterwards.
+The test stops after 20 errors.
 
-Note that Icarus Verilog returns 1 from ``$isunknown`` for some known
-vectors, so the test detects unknown values with the reduction XOR instead.
-The macro models start from random contents rather than unknown ones.
+The macro models start from random contents in the RTL builds. Under the
+define ``NYL_MACRO_X_START``, which only ``make gls`` sets, every word, the
+read output and the read of a word written in the same cycle are unknown
+instead.
+
+5.2 Netlist build of the top-level testbench
+--------------------------------------------
+
+The build ``gls`` of ``dv/sim.mk`` compiles the top-level testbench with
+Verilator around the netlist in place of the RTL. The define
+``NYL_NETLIST`` removes what needs the RTL hierarchy: the hand-over probes
+(and with them the probe's queue occupancy check), the fault hooks, the
+cover module and the parameters of the block, and no checker module is
+bound. Everything the testbench checks at the ports stays, which includes
+the payload, the completion records, the status, the iteration and
+unsatisfied-check counts against the reference model, the register reads,
+the output stream rules and the reset values. A test that reads the probes
+or injects faults cannot run on a netlist, so this build accepts only
+``reduced_smoke`` and fails any other test. The RTL builds are unchanged.
+
+Verilator compiles the platform's combinational cells as they are, but the
+outputs of its flop primitives change within the clock edge, so the macro
+models, which are clocked by the same edge, sampled the next cycle's address
+and enable and the decode stalled. The build therefore replaces the two flop
+cells that the netlist uses (``DFFHQx4_ASAP7_75t_R`` and
+``DFFASRHQNx1_ASAP7_75t_R``) with the models of ``dv/gls/nyl_gls_flops.sv``,
+written from their Liberty functions, and fails on any other flop, latch or
+clock gate cell. Icarus keeps the platform models. The build compiles the
+C++ without optimization, because the netlist gives about 51 MB of it (173
+MB with the platform's flops, which took 19 minutes and 3.4 GB to build).
+
+5.3 Results
+-----------
+
+The results on the current sources are given in the table below. Wall times
+were taken on the shared machine with other jobs running, and those of the
+Icarus runs include the compile.
+
+=====================================  ==========================  ==========  ===========
+Step                                   Result                      Wall time   Peak memory
+=====================================  ==========================  ==========  ===========
+Synthesis of the reduced build         94,981 cells                8 min 32 s  0.5 GB
+``gls-reset``                          Pass, 202 ns simulated      51 s        1.0 GB
+``gls-x-decode``                       Fails (known), at 991 ns    67 s        1.0 GB
+``gls-random-decode``                  Pass, 1,297 ns simulated    71 s        1.0 GB
+Verilator build of ``gls``             No warning                  7 min 32 s  1.8 GB
+``gls-decode``                         Pass, 77 us simulated       16 to 22 s  13 MB
+=====================================  ==========================  ==========  ===========
+
+In ``gls-decode`` all 76 jobs of ``reduced_smoke`` complete (66 ``SUCCESS``,
+2 ``CRC_FAIL``, 8 ``LIMIT``) in 29,635 cycles, with the same completion
+records in the same order as the reduced RTL build with the same seed. The
+cycle numbers differ. The netlist build starts fewer testbench processes,
+which is expected to change the random pacing drawn for the same seed, but
+this was not traced further. A whole ``make gls`` with the netlist and the
+Verilator build up to date took 2 min 39 s.
+
+In ``gls-reset`` every control output is known from the end of reset and
+every register read matches. While the block is idle only ``m_axis_tdata``
+stays unknown, because its data flops have no reset and no frame has been
+sent. It is qualified by a known low ``m_axis_tvalid``.
+
+In ``gls-random-decode`` the job completes with ``CRC_FAIL`` in 2 iterations
+and every output is known, so flops that start unknown do not reach the
+outputs. In ``gls-x-decode`` the same job makes ``m_axis_tvalid`` unknown
+at 944 ns, while the job decodes, and ``irq`` one cycle later. Traced back
+in the netlist, the unknown values come from the words of the sign and
+magnitude memories that have not been written in this codeword. In the
+first iteration they are still read into the read stage
+(``u_core.u_cnu.u_read.old_s4`` and the sign memory read data), and the Q
+values computed from them (``u_read.q_s5``) are written to the Q FIFO with
+an unknown parity bit. When the write pass reads them back, the Q FIFO
+parity check (``u_core.u_cnu.cnu_term_perr_valid``) is unknown, which makes
+the parity flag and verdict of ``nyl_term`` (``u_term.perr_q``,
+``u_term.term_verdict``) unknown, and from there ``m_axis_tvalid`` and
+``irq``. The Nylon-LDPC Microarchitecture (section 2) states that the core
+ignores the sign and magnitude memories in the first iteration, and the RTL
+tests and ``gls-random-decode`` pass with random contents. In four-valued
+simulation of the netlist, however, the first-iteration Q values and their
+parity still depend on those words, so memories that power up unknown leave
+the Q FIFO parity check, and with it the job status, unknown. Whether every
+content gives the same result in the netlist (an X-pessimism of the
+simulation only) has not been decided.
+
+Not covered at gate level: timing (no delays are annotated), the routed
+netlists, the default and other builds, soft input in the Icarus test, every
+top-level test other than ``reduced_smoke``, and the assertions of the
+bound checkers.
