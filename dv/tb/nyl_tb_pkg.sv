@@ -1642,6 +1642,8 @@ package nyl_tb_pkg;
       "abort_walk":     test_abort_walk(env);
       "partial_walk":   test_partial_walk(env);
       "walk_parity":    test_walk_parity(env);
+      "probe_tid":      test_probe_tid(env);
+      "apb_reset":      test_apb_reset(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
