@@ -366,7 +366,9 @@ one block column, with bit i of ``s_axis_tdata`` for codeword bit c * Z + i.
 The planes of column c come on consecutive beats, plane 0 (the hard read)
 first. A frame of a job with p planes on a code with n block columns has
 exactly n * p beats, with ``s_axis_tlast`` on the last. ``s_axis_tid`` is
-sampled on the first beat of a frame and ignored on the others.
+sampled on the first beat of a frame and ignored on the others. As in
+AXI4-Stream, once ``s_axis_tvalid`` is high it must stay high, with the beat
+unchanged, until the beat is accepted.
 
 Each bit is mapped through the job's LLR table. The table index of a bit is
 ``{plane2, plane1, plane0}`` with absent planes taken as zero, so a hard read
