@@ -240,14 +240,21 @@ finished.
        flag clear. A beat accepted after the access cycle is held and its
        frame discarded with ``UNKNOWN_FRAME``, and one accepted in that cycle
        loads the job, which then ends ABORTED in LOADING.
-     - ``abort_offered`` (known failure: the sweep does not yet reach a beat two cycles after the abort)
+     - ``abort_offered`` (the first beat released around the access cycle
+       with ``s_axis_tready`` high, and waiting behind two held banks while
+       ``s_axis_tready`` is made to rise around it, so the beat is taken
+       before, in, one cycle after and two cycles after the access cycle)
    * - 17
      - A probe of a waiting first beat could act on a TID register that
        follows non-first beats or idle cycles.
      - medium
      - None in the RTL. The probe acts only when the same beat waited in the
-       previous cycle, and the TID register loads only between frames.
-     - Open, no directed test yet
+       previous cycle, and the TID register loads only between frames. The
+       input must keep a shown beat until it is accepted, so a first beat
+       withdrawn with another TID behind it is outside the interface.
+     - ``probe_tid`` (a waiting first beat right after a discarded frame
+       whose later beats carry the waiting and a fenced tag, after idle
+       cycles and right after a discarded frame of the fenced tag)
    * - 18
      - The job in the walk context is aborted while the next frame loads.
      - medium
@@ -269,8 +276,9 @@ finished.
        the first cycle out of reset in which ``psel`` is high and no
        transfer is in progress. The RTL was read and follows it.
      - ``reset`` (the first APB read and the first input frame start from
-       two cycles before to three cycles after ``rst_n`` rises); a transfer
-       cut by reset has no directed test yet
+       two cycles before to three cycles after ``rst_n`` rises) and
+       ``apb_reset`` (a write, a submit and a read cut by reset in each
+       cycle of the transfer, kept up or dropped by the master)
    * - 21
      - Code table entries inside the degree sum that were never written hold
        random data, and a column at or above the code's column count might

@@ -437,6 +437,53 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        count, final count and frame match the model.
      - Interface specification, section 4.2 (limit field range)
      - reduced
+   * - ``abort_offered``
+     - An ABORT of the offered job meets its first beat. In nine rounds the
+       beat is released from four cycles before to four cycles after the
+       access cycle with ``s_axis_tready`` high. In nine more the beat waits
+       with ``s_axis_tready`` low while the two jobs ahead hold both banks
+       and the sink holds the first job's output. A round without an abort
+       measures the edges from the release of the sink to ``s_axis_tready``
+       high, and the sink is then released so that ``s_axis_tready`` would
+       rise from four cycles before to four cycles after the access cycle.
+       A beat taken after the access cycle must leave the job ABORTED and its
+       frame discarded with ``UNKNOWN_FRAME``. A beat taken in or before it
+       must load the job, which ends ABORTED in LOADING. The tag must be
+       accepted again. The beat must be taken in the access cycle, one cycle
+       after it and two cycles after it at least once.
+     - Design review case 16; interface specification, sections 5.3 and 6.5
+     - minimal, reduced
+   * - ``probe_tid``
+     - Two decoded jobs hold both banks while the first waits on the output,
+       so a third waits for its frame with ``s_axis_tready`` low. In each of
+       four rounds a frame of an unknown tag, whose later beats carry the
+       waiting tag and a fenced tag, must be discarded. The waiting job's
+       first beat follows at once with the fenced tag last on the bus, after
+       idle cycles that leave that TID on the bus, or right behind a frame of
+       the fenced tag, of one beat or of three beats whose later beats carry
+       the waiting tag, which must be discarded and clear the fence. The
+       waiting beat must stay untaken for 40 cycles, the job must decode from
+       its own frame, and the fence must stay unless a frame with the fenced
+       tag on its first beat was discarded. With ``s_axis_tready`` high, an
+       unknown frame whose later beats carry a waiting tag must be discarded
+       ahead of that job's frame.
+     - Design review case 17; interface specification, sections 5.1 and 5.3
+     - default, minimal, reduced
+   * - ``apb_reset``
+     - A write of ``JOB_CFG``, a ``SUBMIT`` with a valid code and descriptor
+       staged and a read of ``ERR_STATUS`` with a bit set are each cut by
+       ``rst_n`` in their setup, first access and second access cycles, with
+       the staged registers, the interrupt enables, ``CT_ADDR`` and the
+       interrupt away from their reset values. When the master keeps the
+       transfer up, it must complete on the fifth edge after ``rst_n`` rises
+       (one setup cycle and one wait state once the logic is out of reset),
+       the write must take effect on the reset state, the submit must be
+       refused with ``SUBMIT_CODE`` and the read must return zero. When the
+       master drops the transfer, nothing of it may remain. In both cases
+       the next read of ``ID`` completes with one wait state and every
+       register reads its reset value. Jobs decode afterwards.
+     - Design review case 20; interface specification, sections 3 and 4
+     - default, minimal, reduced
 
 3.1 Fault hooks
 ---------------

@@ -262,7 +262,8 @@ function automatic void offered_jobs(nyl_env env, string where, output nyl_job j
   real rate;
   rate = error_rate(env.main_code_name(), RateLow);
   jobs.delete();
-  for (int index = 0; index < 2; index++) jobs.push_back(env.make_job(0, rate, 20, "holding a bank"));
+  for (int index = 0; index < 2; index++)
+    jobs.push_back(env.make_job(0, rate, 20, "holding a bank"));
   jobs.push_back(env.make_job(0, rate, 20, where));
   jobs.push_back(env.make_job(0, rate, 20, "behind the offered job"));
 endfunction
