@@ -1654,6 +1654,8 @@ package nyl_tb_pkg;
       "partial_walk":   test_partial_walk(env);
       "walk_parity":    test_walk_parity(env);
       "table_entries":  test_table_entries(env);
+      "probe_tid":      test_probe_tid(env);
+      "apb_reset":      test_apb_reset(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
