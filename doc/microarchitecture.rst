@@ -63,7 +63,13 @@ each row, each with its own parity bit and write mask, and checks only the word
 read, so unwritten neighbours raise no error. A ``nyl_ram_1r1w`` with
 ``WrStage`` set registers the write request and stores it one cycle later, in
 the flop array and in the macro tiles alike, and the row check then applies to
-the registered write.
+the registered write. With ``RdStage`` set the read request is registered and
+the array is read one cycle later, so the data comes two cycles after the
+request. With ``WrEarly`` set the write enable and address are given one
+cycle ahead of the write mask and data, which are written in their own cycle.
+In both cases every group of four macro tiles takes its own registered copy
+of the enable and address, and the row check applies where the array is
+read and written.
 
 Without ``NYL_ASAP7_MACROS`` the array is a plain array of flops that is never
 reset, so an unwritten word has random parity. With the define, arrays of more
@@ -114,6 +120,15 @@ early decision. The Q FIFO word also holds the entry fields of its operation
 (column, shift, position, edge, layer sequence, last and void flags). The
 Q FIFO lane carries the applied bit read in the read pass, so the write pass
 knows whether a frozen lane's sign entry must be written to clear it.
+
+The Q FIFO sets ``WrEarly`` and ``RdStage``. ``nyl_cnu`` gives the write
+enable and address from ``valid_s4`` and the next write pointer, and the read
+request from the next state of its ready list and read pointer. The 45 tiles
+at Z = 256 are therefore written and read in the same cycles as without the
+stages, and their enable and address pins are driven from twelve groups of
+flops. The pop itself is registered from the same next state. The sign
+memory sets ``RdStage`` as well. Its read is requested at ``s2`` and made at
+``s3``, so the read pins of its 84 tiles are driven from 21 groups of flops.
 
 No word is read with its parity checked before it was written for its current
 use. ``nyl_ingest`` writes every posterior word of a codeword before any

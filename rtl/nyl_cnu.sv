@@ -192,6 +192,9 @@ module nyl_cnu
   logic           [      Lanes-1:0] sign_mask_w5;
   entry_t                           entry_w5;
 
+  logic                             sign_read_s2;
+
+  assign sign_read_s2 = valid_s2 && !op_s2.fresh && !op_s2.void_op;
   assign sign_read_s3 = valid_s3 && !op_s3.fresh && !op_s3.void_op;
 
   always_comb begin
@@ -204,10 +207,13 @@ module nyl_cnu
     end
   end
 
+  // The read is requested at s2 and made at s3, so the wrapper's own flop
+  // copies drive the read pins of the 84 tiles at full size
   nyl_ram_1r1w #(
       .Depth  (MaxEdges),
       .Width  (Lanes * SignW),
-      .Granule(SignW)
+      .Granule(SignW),
+      .RdStage(1'b1)
   ) u_sign_mem (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -215,8 +221,8 @@ module nyl_cnu
       .wr_addr(entry_w5.edge_index),
       .wr_mask(sign_mask_w5),
       .wr_data(sign_wr_word),
-      .rd_en  (sign_read_s3),
-      .rd_addr(op_s3.edge_index),
+      .rd_en  (sign_read_s2),
+      .rd_addr(op_s2.edge_index),
       .rd_data(sign_rd_word),
       .rd_perr(sign_rd_perr)
   );
@@ -302,6 +308,12 @@ module nyl_cnu
   fifo_word_t                 fifo_rd_word;
   logic                       fifo_rd_perr;
   logic                       pop;
+  logic                       pop_next;
+  logic       [FifoAddrW-1:0] fifo_wr_ptr_next;
+  logic       [FifoAddrW-1:0] fifo_rd_ptr_next;
+
+  assign fifo_wr_ptr_next = sched_cnu_flush ? '0 : valid_s5 ? fifo_next(fifo_wr_ptr_q) : fifo_wr_ptr_q;
+  assign fifo_rd_ptr_next = sched_cnu_flush ? '0 : pop ? fifo_next(fifo_rd_ptr_q) : fifo_rd_ptr_q;
 
   always_comb begin
     fifo_wr_word.entry.column     = op_s5.column;
@@ -316,19 +328,25 @@ module nyl_cnu
     fifo_wr_word.lanes            = q_s5;
   end
 
+  // The write enable and address and the read request are given a cycle
+  // ahead, from the next state of the pipeline, pops and pointers. The
+  // wrapper's own flop copies then drive the pins of the 45 tiles at full
+  // size, and the array is written and read in the same cycles as before.
   nyl_ram_1r1w #(
       .Depth  (QFifoDepth),
       .Width  (FifoW),
-      .Granule(FifoW)
+      .Granule(FifoW),
+      .WrEarly(1'b1),
+      .RdStage(1'b1)
   ) u_q_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (valid_s5),
-      .wr_addr(fifo_wr_ptr_q),
+      .wr_en  (valid_s4),
+      .wr_addr(fifo_wr_ptr_next),
       .wr_mask(1'b1),
       .wr_data(fifo_wr_word),
-      .rd_en  (pop),
-      .rd_addr(fifo_rd_ptr_q),
+      .rd_en  (pop_next),
+      .rd_addr(fifo_rd_ptr_next),
       .rd_data(fifo_rd_word),
       .rd_perr(fifo_rd_perr)
   );
@@ -337,16 +355,9 @@ module nyl_cnu
     if (!rst_n) begin
       fifo_wr_ptr_q <= '0;
       fifo_rd_ptr_q <= '0;
-    end else if (sched_cnu_flush) begin
-      fifo_wr_ptr_q <= '0;
-      fifo_rd_ptr_q <= '0;
     end else begin
-      if (valid_s5) begin
-        fifo_wr_ptr_q <= fifo_next(fifo_wr_ptr_q);
-      end
-      if (pop) begin
-        fifo_rd_ptr_q <= fifo_next(fifo_rd_ptr_q);
-      end
+      fifo_wr_ptr_q <= fifo_wr_ptr_next;
+      fifo_rd_ptr_q <= fifo_rd_ptr_next;
     end
   end
 
@@ -361,10 +372,24 @@ module nyl_cnu
   logic [    CountW-1:0] popped_q;
   logic                  pop_last;
   logic [ReadyFillW-1:0] ready_kept;
+  logic [ReadyFillW-1:0] ready_fill_next;
+  logic                  pop_q;
 
-  assign pop = ready_fill_q != '0;
+  // The pop leaves its own flop, the same as a non-empty ready list, so it
+  // reaches the scheduler and the write pass without the fill compare
+  assign pop = pop_q;
   assign pop_last = pop && ((popped_q + 1'b1) == ready_count_q[0]);
   assign ready_kept = ready_fill_q - ReadyFillW'(pop_last);
+  assign ready_fill_next = sched_cnu_flush ? '0 : ready_kept + ReadyFillW'(layer_end_s5);
+  assign pop_next = ready_fill_next != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q <= 1'b0;
+    end else begin
+      pop_q <= pop_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,7 +414,7 @@ module nyl_cnu
           end
         end
       end
-      ready_fill_q <= ready_kept + ReadyFillW'(layer_end_s5);
+      ready_fill_q <= ready_fill_next;
       if (pop) begin
         popped_q <= pop_last ? '0 : popped_q + 1'b1;
       end

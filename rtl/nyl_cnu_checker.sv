@@ -92,6 +92,10 @@ module nyl_cnu_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     cnu_sched_pop && !cnu_sched_layer_popped && !sched_cnu_flush |=> cnu_sched_pop);
 
+  // The pop is registered from the next fill, so it must track the list
+  a_pop_is_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) cnu_sched_pop == (ready_fill_q != '0));
+
   a_layer_popped_with_pop :
   assert property (@(posedge clk) disable iff (!rst_n) cnu_sched_layer_popped |-> cnu_sched_pop);
 

@@ -9,6 +9,8 @@ module nyl_ram_1r1w #(
     parameter int unsigned Granule = 64,
     parameter int unsigned Pack    = 1,
     parameter bit          WrStage = 1'b0,
+    parameter bit          WrEarly = 1'b0,
+    parameter bit          RdStage = 1'b0,
     parameter int unsigned AddrW   = $clog2(Depth)
 ) (
     input  logic                     clk,
@@ -44,6 +46,10 @@ module nyl_ram_1r1w #(
 
   if (Pack != (1 << SlotW)) begin : gen_pack_check
     $error("nyl_ram_1r1w: Pack must be a power of two");
+  end
+
+  if (WrEarly && (WrStage || Pack > 1)) begin : gen_early_check
+    $error("nyl_ram_1r1w: WrEarly takes neither WrStage nor Pack above one");
   end
 
   typedef struct packed {
@@ -121,6 +127,31 @@ module nyl_ram_1r1w #(
     assign mem_wr_row      = wr_row_q;
     assign mem_wr_row_mask = wr_row_mask_q;
     assign mem_wr_word     = wr_word_q;
+  end else if (WrEarly) begin : gen_wr_early
+    // With WrEarly the enable and address come one cycle ahead of the mask and
+    // data, and the macro tiles take their own copies of them (see below)
+    logic                wr_en_q;
+    logic [RowAddrW-1:0] wr_row_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_en_q  <= 1'b0;
+        wr_row_q <= '0;
+      end else begin
+        wr_en_q <= wr_en;
+        if (wr_en) begin
+          wr_row_q <= wr_row;
+        end
+      end
+    end
+
+    logic unused_row_mask;
+    assign unused_row_mask = ^wr_row_mask;
+
+    assign mem_wr_en       = wr_en_q;
+    assign mem_wr_row      = wr_row_q;
+    assign mem_wr_row_mask = wr_mask;
+    assign mem_wr_word     = wr_word;
   end else begin : gen_no_wr_stage
     assign mem_wr_en       = wr_en;
     assign mem_wr_row      = wr_row;
@@ -129,6 +160,46 @@ module nyl_ram_1r1w #(
   end
 
   assign wr_row_word = {Pack{mem_wr_word}};
+
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  // With RdStage the array is read one cycle after the request, and the data
+  // comes the cycle after that. The macro tiles take their own copies of the
+  // request (see below), so the user can give a request computed from its next
+  // state and have the read enable and address leave flops.
+  logic                mem_rd_en;
+  logic [RowAddrW-1:0] mem_rd_row;
+  logic [SlotSelW-1:0] mem_rd_slot;
+
+  if (RdStage) begin : gen_rd_stage
+    logic                rd_en_q;
+    logic [RowAddrW-1:0] rd_row_q;
+    logic [SlotSelW-1:0] rd_slot_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_en_q   <= 1'b0;
+        rd_row_q  <= '0;
+        rd_slot_q <= '0;
+      end else begin
+        rd_en_q <= rd_en;
+        if (rd_en) begin
+          rd_row_q  <= rd_row;
+          rd_slot_q <= rd_slot;
+        end
+      end
+    end
+
+    assign mem_rd_en   = rd_en_q;
+    assign mem_rd_row  = rd_row_q;
+    assign mem_rd_slot = rd_slot_q;
+  end else begin : gen_no_rd_stage
+    assign mem_rd_en   = rd_en;
+    assign mem_rd_row  = rd_row;
+    assign mem_rd_slot = rd_slot;
+  end
 
   // ===========================================================================
   // Word select
@@ -140,8 +211,8 @@ module nyl_ram_1r1w #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rd_slot_q <= '0;
-      end else if (rd_en) begin
-        rd_slot_q <= rd_slot;
+      end else if (mem_rd_en) begin
+        rd_slot_q <= mem_rd_slot;
       end
     end
 
@@ -149,7 +220,7 @@ module nyl_ram_1r1w #(
   end else begin : gen_no_slot
     logic unused_slot;
 
-    assign unused_slot = rd_slot[0];
+    assign unused_slot = mem_rd_slot[0];
     assign rd_word     = rd_row_word[0];
   end
 
@@ -195,8 +266,8 @@ module nyl_ram_1r1w #(
     end
 
     always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_word <= mem[rd_row];
+      if (mem_rd_en) begin
+        rd_row_word <= mem[mem_rd_row];
       end
     end
   end
@@ -216,6 +287,8 @@ module nyl_ram_1r1w #(
   localparam int unsigned ColTiles = (RowW + TileWidth - 1) / TileWidth;
   localparam int unsigned PaddedW = ColTiles * TileWidth;
   localparam int unsigned TileSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
+  localparam int unsigned CopyTiles = 4;
+  localparam int unsigned ColGroups = (ColTiles + CopyTiles - 1) / CopyTiles;
 
 `ifndef SYNTHESIS
   // Fault flips queued per tile, applied by the tile block in the same step
@@ -230,18 +303,23 @@ module nyl_ram_1r1w #(
 
   if (UseMacro) begin : gen_macros
     logic [ PaddedW-1:0]                            tile_wdata;
-    logic [RowTiles-1:0]                            tile_wen;
+    logic [RowTiles-1:0][ColGroups-1:0]             tile_wen;
+    logic [RowTiles-1:0][ColGroups-1:0][TileAddrW-1:0] tile_waddr;
     logic [RowTiles-1:0][Pack-1:0][Granules-1:0]    tile_row_mask;
     logic [RowTiles-1:0][ PaddedW-1:0]              tile_wmask;
     logic [RowTiles-1:0][ PaddedW-1:0]              tile_rdata;
+    logic [RowTiles-1:0][ColGroups-1:0]             tile_ren;
+    logic [RowTiles-1:0][ColGroups-1:0][TileAddrW-1:0] tile_raddr;
     logic [TileSelW-1:0]                            wr_tile;
     logic [TileSelW-1:0]                            rd_tile;
+    logic [TileSelW-1:0]                            rd_request_tile;
     logic [TileSelW-1:0]                            rd_tile_q;
 
     assign tile_wdata = PaddedW'(wr_row_word);
 
-    assign wr_tile = TileSelW'(int'(wr_row) >> TileAddrW);
-    assign rd_tile = TileSelW'(int'(rd_row) >> TileAddrW);
+    assign wr_tile         = TileSelW'(int'(wr_row) >> TileAddrW);
+    assign rd_tile         = TileSelW'(int'(mem_rd_row) >> TileAddrW);
+    assign rd_request_tile = TileSelW'(int'(rd_row) >> TileAddrW);
 
     // Tile enables and masks
     for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_write
@@ -269,10 +347,37 @@ module nyl_ram_1r1w #(
           end
         end
 
-        assign tile_wen[row]      = wen_q;
+        assign tile_wen[row]      = {ColGroups{wen_q}};
+        assign tile_waddr[row]    = {ColGroups{TileAddrW'(mem_wr_row)}};
         assign tile_row_mask[row] = row_mask_q;
+      end else if (WrEarly) begin : gen_early
+        // Every group of CopyTiles tiles keeps its own registered enable and
+        // address, so that one flop drives the write pins of a few tiles only
+        for (genvar group = 0; group < ColGroups; group++) begin : gen_group
+          (* keep *) logic                 wen_q;
+          (* keep *) logic [TileAddrW-1:0] waddr_q;
+
+          (* keep *)
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              wen_q   <= 1'b0;
+              waddr_q <= '0;
+            end else begin
+              wen_q <= wr_en && (wr_tile == TileSelW'(row));
+              if (wr_en) begin
+                waddr_q <= TileAddrW'(wr_row);
+              end
+            end
+          end
+
+          assign tile_wen[row][group]   = wen_q;
+          assign tile_waddr[row][group] = waddr_q;
+        end
+
+        assign tile_row_mask[row] = mem_wr_row_mask;
       end else begin : gen_direct
-        assign tile_wen[row]      = wr_en && (wr_tile == TileSelW'(row));
+        assign tile_wen[row]      = {ColGroups{wr_en && (wr_tile == TileSelW'(row))}};
+        assign tile_waddr[row]    = {ColGroups{TileAddrW'(mem_wr_row)}};
         assign tile_row_mask[row] = wr_row_mask;
       end
 
@@ -287,10 +392,41 @@ module nyl_ram_1r1w #(
       end
     end
 
+    // Tile read enables and addresses
+    for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_read
+      for (genvar group = 0; group < ColGroups; group++) begin : gen_group
+        if (RdStage) begin : gen_stage
+          // Every group of CopyTiles tiles keeps its own registered enable and
+          // address, so that one flop drives the read pins of a few tiles only
+          (* keep *) logic                 ren_q;
+          (* keep *) logic [TileAddrW-1:0] raddr_q;
+
+          (* keep *)
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              ren_q   <= 1'b0;
+              raddr_q <= '0;
+            end else begin
+              ren_q <= rd_en && (rd_request_tile == TileSelW'(row));
+              if (rd_en) begin
+                raddr_q <= TileAddrW'(rd_row);
+              end
+            end
+          end
+
+          assign tile_ren[row][group]   = ren_q;
+          assign tile_raddr[row][group] = raddr_q;
+        end else begin : gen_direct
+          assign tile_ren[row][group]   = mem_rd_en && (rd_tile == TileSelW'(row));
+          assign tile_raddr[row][group] = TileAddrW'(mem_rd_row);
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rd_tile_q <= '0;
-      end else if (rd_en) begin
+      end else if (mem_rd_en) begin
         rd_tile_q <= rd_tile;
       end
     end
@@ -299,12 +435,12 @@ module nyl_ram_1r1w #(
       for (genvar col = 0; col < ColTiles; col++) begin : gen_col
         fakeregfile_128x64 u_tile (
             .rclk     (clk),
-            .ren_in   (rd_en && (rd_tile == TileSelW'(row))),
-            .raddr_in (TileAddrW'(rd_row)),
+            .ren_in   (tile_ren[row][col/CopyTiles]),
+            .raddr_in (tile_raddr[row][col/CopyTiles]),
             .rdata_out(tile_rdata[row][col*TileWidth+:TileWidth]),
             .wclk     (clk),
-            .wen_in   (tile_wen[row]),
-            .waddr_in (TileAddrW'(mem_wr_row)),
+            .wen_in   (tile_wen[row][col/CopyTiles]),
+            .waddr_in (tile_waddr[row][col/CopyTiles]),
             .wdata_in (tile_wdata[col*TileWidth+:TileWidth]),
             .wmask_in (tile_wmask[row][col*TileWidth+:TileWidth])
         );
@@ -326,7 +462,7 @@ module nyl_ram_1r1w #(
     assign rd_row_word = RowW'(tile_rdata[rd_tile_q]);
 
     logic unused_flops;
-    assign unused_flops = ^{mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask};
+    assign unused_flops = ^{mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask, rd_request_tile};
   end
 `endif
 
