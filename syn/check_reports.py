@@ -34,6 +34,13 @@ REQUIRED = {
 
 PATH_SECTIONS = ("paths WC setup", "paths BC hold")
 
+# Before the clock tree the clock is ideal and no net is buffered, so a hold
+# figure there only compares a flop's clock-to-output delay with the hold
+# time of the pin it drives. The flow repairs hold after the clock tree, and
+# the routed design is judged on it. After synthesis hold is reported but not
+# judged.
+UNJUDGED = {"synth": {"hold"}}
+
 
 def parse(path):
     sections = {}
@@ -94,16 +101,19 @@ def check(sections):
             if count:
                 errors.append(f"{count} {direction} ports without a {min_max} delay")
 
+    unjudged = UNJUDGED.get(design.get("stage"), set())
     for key, value in sorted(slack.items()):
         if value >= NO_PATH:
             errors.append(f"{key[0]} {key[1]}: no constrained path")
-        elif value < 0:
+        elif value < 0 and key[1] not in unjudged:
             errors.append(f"{key[0]} {key[1]}: negative slack {value:.1f} ps")
 
     for name in PATH_SECTIONS:
         rows = need(name)
         if not rows:
             errors.append(f"section '{name}' is empty")
+        if name.split()[2] in unjudged:
+            continue
         for value, start, end in rows:
             if float(value) < 0:
                 errors.append(f"{name[6:]}: negative slack {value} ps from {start} to {end}")
@@ -124,9 +134,9 @@ def check(sections):
 def check_reports(folder, stage):
     """The timer's own reports must be present and hold a slack line."""
     errors = []
-    names = [f"nyl_{stage}_{corner}_{kind}.rpt"
+    names = [(f"nyl_{stage}_{corner}_{kind}.rpt", kind)
              for corner in ("WC", "BC") for kind in ("setup", "hold")]
-    for name in names:
+    for name, kind in names:
         path = os.path.join(folder, name)
         try:
             with open(path, encoding="utf-8") as handle:
@@ -136,7 +146,7 @@ def check_reports(folder, stage):
             continue
         if not re.search(rf"^\s*{NUMBER}\s+slack \((MET|VIOLATED)\)", text, re.MULTILINE):
             errors.append(f"report {path}: no slack line")
-        elif "VIOLATED" in text:
+        elif "VIOLATED" in text and kind not in UNJUDGED.get(stage, set()):
             errors.append(f"report {path}: violated path")
     ports = os.path.join(folder, f"nyl_{stage}_ports.rpt")
     if not os.path.isfile(ports):
@@ -173,8 +183,10 @@ def show(sections):
     print(f"  ports {ports.get('inputs')} in, {ports.get('outputs')} out")
     for name, value in sections.get("route", []):
         print(f"  {name} {value}")
+    unjudged = UNJUDGED.get(design.get("stage"), set())
     for corner, kind, value in sections.get("slack", []):
-        print(f"  worst {kind:<5} slack {corner} {float(value):9.1f} ps")
+        note = ", reported, not judged before the clock tree" if kind in unjudged else ""
+        print(f"  worst {kind:<5} slack {corner} {float(value):9.1f} ps{note}")
     for name in PATH_SECTIONS:
         rows = sections.get(name, [])
         if rows:
