@@ -20,7 +20,8 @@ constraint file takes the design name from the flow. After each run a timing
 script (in ``syn/synth.mk``) writes a summary, which ``syn/check_reports.py``
 checks. The check fails on a negative slack at either corner, a port without
 both a minimum and a maximum delay, a missing or unparsed section or report,
-a missing macro, an unrouted net or a router DRC violation.
+a missing macro, an unrouted net or a router DRC violation. Hold after
+synthesis is the one figure that is reported but not judged (section 3).
 
 The make targets are given in the table below. None of them runs in CI.
 
@@ -72,9 +73,15 @@ soft input) as one flat netlist and times it before placement. The clock is
 ideal, wires have no load and nets are not yet buffered, so a net that drives
 many macro pins from one cell shows its whole pin load. Every address and
 enable net of the posterior banks reaches the ten macro tiles of one bank
-slice at most (Nylon-LDPC Microarchitecture, section 3.3).
+slice at most (Nylon-LDPC Microarchitecture, section 3.3). The enable and
+address pins of the Q FIFO (45 tiles) and the read pins of the sign memory
+(84 tiles) are driven from registered copies, one per group of four tiles
+(Nylon-LDPC Microarchitecture, section 2), and each code table tile takes its
+own registered write enable and mask.
 
-The results of the current sources are given in the table below.
+The last full-size run that finished was made before the code table write
+stage and the registered copies of the Q FIFO and sign memory pins. Its
+results are given in the table below.
 
 =========================================  ====================================================
 Figure                                     Result
@@ -92,28 +99,39 @@ Ports without a minimum or maximum delay   none (322 inputs, 303 outputs)
 Flow time                                  2,244 s
 =========================================  ====================================================
 
-``make synth`` fails. The failing setup paths run from the code table write
-address (``u_jobq.jobq_ct_wr_addr[0]``) to the write masks of both code table
+Its failing setup paths ran from the code table write address
+(``u_jobq.jobq_ct_wr_addr[0]``) to the write masks of both code table
 copies. The address bit selects which of the two entries of a packed row is
-written, so one flop drives 444 pins (2.2 pF) and one inverter drives 442
-macro mask pins. The code table now registers the write once per copy and per
-tile, so the select reaches one tile's mask pins from each flop. The
-full-size run has not been repeated since, so the figures above are those of
-the design before that change.
+written, so one flop drove 444 pins (2.2 pF) and one inverter drove 442
+macro mask pins. ``make synth-nyl_code_table`` on the registered write meets
+setup by 1,151.2 ps.
 
-The worst logic-to-logic path runs from the fill count of the check node
-unit's ready list (``u_core.u_cnu.ready_fill_q``) to the scheduler. On that
-path one inverter drives ``cnu_sched_pop``, which is also the read enable of
-the Q FIFO and reaches the read pins of its 45 macro tiles, with 229.5 fF of
-load and a 3.2 ns slew at WC. The path meets setup, but the slew is far above
-the cell limits, and only a layout's repair step buffers the net.
+Its worst logic-to-logic path ran from the fill count of the check node
+unit's ready list (``u_core.u_cnu.ready_fill_q``) to the scheduler, through
+one inverter that drove ``cnu_sched_pop`` and the read enable pins of the 45
+Q FIFO tiles (229.5 fF, 3.2 ns slew at WC, far above the cell limits). The
+pop now leaves its own flop, and the tiles take their read enable and
+address from twelve registered copies. The Q FIFO write enable and address
+and the sign memory read pins, which had the same kind of load, are driven
+the same way.
 
-The hold misses are three write-data pins of the Q FIFO macros in
-``nyl_cnu``, each driven straight from a flop. The flop's clock-to-output
-delay at BC (48.1 ps) is below the macro's hold time of 50 ps. The RTL has
-no logic to add on such a path, and the flow's hold repair after the clock
-tree inserts a delay cell (as in the layout of ``nyl_banks``, section 4), so
-``make synth`` fails on this miss until it is repaired in layout.
+The full size of the current sources has not been timed to the end.
+``make synth`` on the sources with only the code table write stage was
+stopped in technology mapping after 58 minutes, on a machine loaded about
+three times over, to time the present sources instead. That second run had
+not finished its technology mapping after about an hour, when these figures
+were written, so ``make synth`` has no result on the present sources.
+
+Hold is reported after synthesis but not judged, and the check prints it
+with that note. Before the clock tree the clock reaches every flop and macro
+at the same ideal time and no net is buffered, so the hold figure only
+compares a flop's clock-to-output delay with the hold time of the pin it
+drives. The misses are write-data pins of the Q FIFO macros in ``nyl_cnu``,
+each driven straight from a flop. The flop's clock-to-output delay at BC
+(48.1 ps) is below the macro's hold time of 50 ps. The RTL has no logic to
+add on such a path. The flow repairs hold after the clock tree (as in the
+layout of ``nyl_banks``, section 4), and a routed design fails its check on
+any hold miss at either corner.
 
 4. Layout
 =========
