@@ -79,48 +79,50 @@ address pins of the Q FIFO (45 tiles) and the read pins of the sign memory
 (Nylon-LDPC Microarchitecture, section 2), and each code table tile takes its
 own registered write enable and mask.
 
-The last full-size run that finished was made before the code table write
-stage and the registered copies of the Q FIFO and sign memory pins. Its
-results are given in the table below.
+``make synth`` passes on the present sources. Its results are given in the
+table below, with those of the last earlier full-size run, which was made
+before the code table write stage and the registered copies of the Q FIFO
+and sign memory pins.
 
-=========================================  ====================================================
-Figure                                     Result
-=========================================  ====================================================
-Cells                                      512,244 standard cells and 332 macros
-Area                                       176,655.5 um2 (61,719.6 um2 of cells,
-                                           114,935.9 um2 of macros)
-Macros                                     315 ``fakeregfile_128x64``, 17 ``fakeram7_64x256``
-Worst setup slack, WC                      -22,906.9 ps
-Worst setup slack, WC, logic to logic      +175.6 ps
-Worst setup slack, BC                      -34,708.5 ps
-Worst hold slack, WC                       +43.5 ps
-Worst hold slack, BC                       -1.9 ps
-Ports without a minimum or maximum delay   none (322 inputs, 303 outputs)
-Flow time                                  2,244 s
-=========================================  ====================================================
+=========================================  =============================  =============================
+Figure                                     Present sources                Earlier run
+=========================================  =============================  =============================
+Standard cells                             521,937                        512,244
+Macros                                     315 ``fakeregfile_128x64``,    315 ``fakeregfile_128x64``,
+                                           17 ``fakeram7_64x256``         17 ``fakeram7_64x256``
+Area, cells                                62,923.6 um2                   61,719.6 um2
+Area, macros                               114,935.9 um2                  114,935.9 um2
+Area, total                                177,859.5 um2                  176,655.5 um2
+Worst setup slack, WC                      +896.1 ps                      -22,906.9 ps
+Worst setup slack, BC                      +1,378.2 ps                    -34,708.5 ps
+Worst hold slack, WC (not judged)          +43.5 ps                       +43.5 ps
+Worst hold slack, BC (not judged)          -1.9 ps                        -1.9 ps
+Ports without a minimum or maximum delay   none (322 in, 303 out)         none (322 in, 303 out)
+Flow time                                  3,973 s                        2,244 s
+Wall time of ``make synth``                68 min                         not recorded
+Peak memory                                3.07 GiB                       not recorded
+=========================================  =============================  =============================
 
-Its failing setup paths ran from the code table write address
+The flow time of the present run is that of a machine loaded about three
+times over, and the peak memory is the largest resident set of any process
+of the run (``/usr/bin/time -v``). The worst setup path runs from the
+``paddr`` port to the fence table of the job queue. The worst path inside
+the block runs from ``u_core.u_cnu.op_s2`` to the address pins of the
+magnitude memory (+903.1 ps), and every other path that starts at a flop has at least
++993.6 ps.
+
+The earlier run failed on paths from the code table write address
 (``u_jobq.jobq_ct_wr_addr[0]``) to the write masks of both code table
 copies. The address bit selects which of the two entries of a packed row is
 written, so one flop drove 444 pins (2.2 pF) and one inverter drove 442
-macro mask pins. ``make synth-nyl_code_table`` on the registered write meets
-setup by 1,151.2 ps.
-
-Its worst logic-to-logic path ran from the fill count of the check node
-unit's ready list (``u_core.u_cnu.ready_fill_q``) to the scheduler, through
-one inverter that drove ``cnu_sched_pop`` and the read enable pins of the 45
-Q FIFO tiles (229.5 fF, 3.2 ns slew at WC, far above the cell limits). The
-pop now leaves its own flop, and the tiles take their read enable and
-address from twelve registered copies. The Q FIFO write enable and address
-and the sign memory read pins, which had the same kind of load, are driven
-the same way.
-
-The full size of the current sources has not been timed to the end.
-``make synth`` on the sources with only the code table write stage was
-stopped in technology mapping after 58 minutes, on a machine loaded about
-three times over, to time the present sources instead. That second run had
-not finished its technology mapping after about an hour, when these figures
-were written, so ``make synth`` has no result on the present sources.
+macro mask pins. Its worst logic-to-logic path (+175.6 ps) ran from the fill
+count of the check node unit's ready list (``u_core.u_cnu.ready_fill_q``) to
+the scheduler, through one inverter that drove ``cnu_sched_pop`` and the read
+enable pins of the 45 Q FIFO tiles (229.5 fF, 3.2 ns slew at WC, far above
+the cell limits). The pop now leaves its own flop, and the Q FIFO and sign
+memory pins come from registered copies. A run on the sources with only the
+code table write stage was stopped in technology mapping, so that stage was
+not timed at full size on its own.
 
 Hold is reported after synthesis but not judged, and the check prints it
 with that note. Before the clock tree the clock reaches every flop and macro

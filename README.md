@@ -133,11 +133,11 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Full-size synthesis (default build): cells, area | 512,244 cells, 176,655.5 um2 (61,719.6 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256) | | `make synth` |
-| Worst setup slack at the slow corner, last full-size run | -22,906.9 ps (code table entry select to 442 macro mask pins, since given a registered write stage per copy and tile; the full size of the present sources has not been timed to the end) | at least 0 | `make synth` |
+| Full-size synthesis (default build): cells, area | 521,937 cells, 177,859.5 um2 (62,923.6 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 3,973 s of flow time, 3.07 GiB peak memory | | `make synth` |
+| Worst setup slack at the slow and fast corners, full size | +896.1 ps WC (`paddr` to the job queue fence table), +1,378.2 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
 | `nyl_code_table` alone at full size, ports budgeted as for units: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
 | Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
-| Worst logic-to-logic setup slack at the slow corner, last full-size run | +175.6 ps (ready list fill to scheduler, since given a registered pop) | at least 0 | `make synth` |
+| Worst setup slack at the slow corner inside the block, full size | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
 | Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to Q FIFO macro write data), reported but not judged before the clock tree | none after synthesis, at least 0 after routing | `make synth` |
 | Layout of `nyl_term` (Z = 32): cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 1,511 cells, 194.3 um2, +1,262.8, +1,533.6, +35.3, +37.2 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
 | Layout of `nyl_out` (Z = 32), same figures | 3,048 cells, 413.9 um2, +692.6, +879.9, +22.6, +5.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
@@ -150,7 +150,7 @@ fails, or a weakness found in review, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| `make synth` fails at full size | The last full-size run missed setup by 22,906.9 ps, because the entry select of the packed code table drove 442 macro mask pins from one net. The write is now registered per copy and per tile, and the code table alone then meets setup by 1,151.2 ps, but the full-size run was not repeated, so the figure stands. A second full-size run, on the present sources, had not finished when the figures were written. The -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. The Q FIFO enable and address pins and the sign memory read pins now come from registered copies per group of four tiles, in place of one net to 45 (Q FIFO) or 84 (sign memory) tiles. |
+| Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete | `nyl_term` and `nyl_out` pass. `nyl_cnu` is 47,387 cells at Z = 32, over the 40,000 cells a run may take, so `make pnr` fails on it. `nyl_banks` was stopped after an hour of detailed routing with 3,682 violations after the first pass. `nyl_jobq`, `nyl_ingest`, `nyl_code_table` and `nyl_sched` were not laid out with the present constraints. An earlier `nyl_jobq` run, with the whole block's clock latency on its ports, failed hold repair in clock-tree synthesis. |
 | Gate-level check is a register test | `make gls` runs its own reset and register test on the reduced netlist, not one of the decode tests of the top-level testbench. The macro models start from random contents rather than X. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
