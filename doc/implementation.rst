@@ -108,8 +108,8 @@ times over, and the peak memory is the largest resident set of any process
 of the run (``/usr/bin/time -v``). The worst setup path runs from the
 ``paddr`` port to the fence table of the job queue. The worst path inside
 the block runs from ``u_core.u_cnu.op_s2`` to the address pins of the
-magnitude memory (+903.1 ps), and every other path that starts at a flop has at least
-+993.6 ps.
+magnitude memory (+903.1 ps), and every other path that starts at a flop
+has at least +993.6 ps.
 
 The earlier run failed on paths from the code table write address
 (``u_jobq.jobq_ct_wr_addr[0]``) to the write masks of both code table
