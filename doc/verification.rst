@@ -37,6 +37,8 @@ File                          Contents
 ``nyl_tb_tests_control.svh``  Framing, abort, code write and queue tests
 ``nyl_tb_tests_reset.svh``    Reset in mid-traffic, during aborts, full queues and code writes
 ``nyl_tb_tests_faults.svh``   Parity fault injection
+``nyl_tb_tests_release.svh``  Table limits, interrupts, full queues, submit rules, broken
+                              tables and APB transfers across reset
 ``nyl_tb.f``                  File list of the testbench and the model
 ``nyl_tb.vlt``                Lint waivers for testbench and model sources
 ============================  ===============================================================
@@ -437,6 +439,81 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        count, final count and frame match the model.
      - Interface specification, section 4.2 (limit field range)
      - reduced
+   * - ``code_limits``
+     - A code at every table limit (20 block rows, 152 block columns, 40
+       nonzeros in every row, 800 in all, with an identity parity part)
+       in slot 3 beside the main code in slot 0. Clean, one, four and
+       sixteen bit errors, noisy reads, limits 0 and 1, the crafted
+       miscorrection, two- and three-plane reads and early decision where
+       built, mixed with main-code jobs and then at full rate. Every result
+       matches the model.
+     - Codeword size and code limits of the interface specification,
+       section 1
+     - minimal, reduced
+   * - ``irq_causes``
+     - ``IRQ_STATUS`` against its causes and ``irq`` against every
+       enable, with no record, one and two records waiting, with one and
+       two sticky bits set and after each is cleared. ``irq`` must rise
+       when a record is pushed or a set cause is enabled and fall when the
+       last record is popped or the last error bit is cleared. A W1C write
+       of zero clears nothing and a write to ``IRQ_STATUS`` is refused.
+     - Interface specification, section 4.5
+     - minimal, reduced
+   * - ``full_queues``
+     - 16 records waiting and 16 jobs outstanding at once, with a beat of
+       the next frame held by the sink. No record is pushed,
+       ``QUEUE_STATUS`` shows both queues full, the head is the oldest
+       record, a further submit is refused with ``SUBMIT_FULL`` and
+       ``CPL_READY`` is set. The block then drains, and in a second round
+       ``ABORT`` with bit 8 set is written in that state and every job is
+       judged as in ``abort_traffic``. A resubmit of a fenced tag is
+       refused, half of the fences are released with ``TAG_RELEASE`` and
+       half cleared by stale frames, and jobs on all of those tags decode.
+     - Interface specification, sections 4.2 to 4.4 and 6.4; use case 5
+     - minimal, reduced
+   * - ``submit_rules``
+     - Refused submits that meet several conditions set only the bit of
+       the first in table order (tag before slot, fence and feature, slot
+       before feature and fence, feature before fence, the features the
+       build lacks included). ``TAG_RELEASE`` while the aborted job is
+       still outstanding frees the tag. The staged fields keep their values
+       after a submit. Reads of the WO and WA registers return zero without
+       an error and pop, submit or abort nothing. A ``PERF_CTRL`` write
+       with bit 0 clear clears nothing, and with bit 0 set clears all seven
+       counters. Last, in six rounds with different start phases, a submit
+       of a tag is issued back to back while its job completes. It must be
+       refused in every access cycle before the cycle of the push and
+       accepted from that cycle on. The access and push cycles are sampled
+       at the falling clock edge.
+     - Interface specification, sections 4.2, 4.4, 4.7 and 6.5
+     - minimal, reduced
+   * - ``bad_table``
+     - Slot 1 holds the main code with three entries broken by one rule at
+       a time: a column at or above ``cols``, a shift at or above Z (32-lane
+       builds only), a column beyond the 152 block columns of the banks and,
+       last, a column repeated in a block row. Slot 2 holds the main code
+       with three entries inside the degree sum never written. Jobs on the
+       broken slot
+       alternate with jobs on slot 0. Every job completes once and in
+       order with SUCCESS, CRC_FAIL, LIMIT, STALL or PARITY_ERROR and a
+       record and frame that agree (pass flag exactly on SUCCESS with a
+       matching CRC). The jobs on slot 0 match the model, and slot 1
+       decodes as the model says once it is written correctly.
+     - Interface specification, section 4.6 (a broken table never hangs
+       the block)
+     - minimal, reduced
+   * - ``reset_apb``
+     - A ``JOB_LLR0`` write is started from three edges before ``rst_n``
+       rises to three edges after it, so that its setup and access phases
+       meet the reset window and the first cycles out of reset. Reset is
+       then asserted in the first and in the second access cycle of a
+       ``JOB_LLR1`` write and of a submit. ``pready`` must rise exactly at
+       one setup cycle and one wait state after the later of the first
+       cycle out of reset and the setup phase, the writes must take
+       effect, and the submit must be completed again on the reset state
+       (refused with ``SUBMIT_CODE``, no job queued).
+     - Interface specification, sections 3 and 4; reset requirements
+     - minimal, reduced
 
 3.1 Fault hooks
 ---------------
@@ -465,6 +542,183 @@ Q FIFO                 ``dut.u_core.u_cnu.u_q_fifo``             FIFO slot, 0 to
 Code table copy A      ``dut.u_code_table.u_copy_a``             Slot * 800 + entry
 Code table copy B      ``dut.u_code_table.u_copy_b``             Slot * 800 + entry
 =====================  ========================================  ===========================
+
+3.2 Requirement traceability
+----------------------------
+
+The table below maps every use case, invariant, corner case and interface
+item of the requirements to the top-level tests that check its outcome at
+the ports against the model or the interface specification. Tests are run
+by ``make test`` unless the row names a target that runs outside CI. The
+checks of section 2 run in every test and are named by their check name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Requirement item
+     - Tests
+     - What is checked
+   * - Use case 1, 400 codewords at three rates match the model
+     - ``accept_low``, ``accept_mid``, ``accept_high`` (default);
+       ``reduced_smoke``; more seeds in ``make test-long``
+     - 420 hard-read codewords: payload, status, iteration count and
+       final unsatisfied-check count equal the model's
+   * - Use case 1, no success with a wrong payload
+     - Success check of every run
+     - On SUCCESS the streamed bytes carry a matching CRC-32, the decoded
+       word has zero syndrome and the stream equals the payload written
+   * - Use case 1, crafted miscorrection reported as CRC failure
+     - ``accept_*``, ``reduced_smoke``, ``code_limits``
+     - A valid codeword with a corrupted CRC field ends CRC_FAIL with the
+       pass flag clear
+   * - Use case 2, at most 2,300 cycles per codeword and 85 % slot use
+     - ``throughput`` (default)
+     - Fails above 2,300 cycles per codeword or below 85 % slot use at the
+       model's three-iteration rate, full-rate input and ready output
+   * - Use case 3, fixed-point model within 0.25 dB of sum-product at
+       10^-2 over 2,000 codewords per point
+     - ``make fer``, outside CI
+     - Fails on a gap above 0.25 dB or a curve that does not bracket 10^-2
+   * - Use case 3, RTL matches the model on 200 soft codewords
+     - ``make soft-accept``, outside CI; ``soft_accept`` (20 codewords),
+       ``soft``, ``soft_recovery`` in CI
+     - Every output, status and count of three-plane reads equals the
+       model's. ``soft_recovery`` resubmits failed pages with three planes
+       and a new LLR table and needs SUCCESS
+   * - Use case 4, write cut of at least 30 % at three iterations
+     - ``make ed-measure``, outside CI (model); ``early_decision`` in CI
+     - The target is measured on the model only. In CI the RTL's
+       ``PERF_POST_WR`` and ``PERF_SIGN_WR`` must equal the model's
+       counts, and the cut of its mixed stimulus is printed, not judged
+   * - Use case 4, frame error rate within 1.2 times the build without
+     - ``make ed-fer``, outside CI (model)
+     - Fails on a ratio above 1.2. In CI every early-decision job matches
+       the model
+   * - Use case 5, stalled or limited job completes within L x T + 300
+     - ``fail_fast`` (all builds)
+     - Cycles from the core taking the codeword to the record at
+       ``CPL_HEAD0``
+   * - Use case 5, parity error mid-iteration returns its status
+     - ``parity``, ``parity_load``, ``walk_parity``
+     - PARITY_ERROR with the memory code of every memory, zero counts,
+       no frame or an early-closed one
+   * - Use case 5, abort under traffic leaves both queues consistent
+     - ``abort_traffic``, ``full_queues``, ``abort``, ``abort_output``
+     - Outcome of each abort by job state, order of all completions,
+       ``QUEUE_STATUS`` and fences afterwards, new jobs decode
+   * - Invariant, success implies zero syndrome and a matching CRC
+     - Success and Pass flag checks of every run; ``bad_table``
+     - As for use case 1. ``bad_table`` also checks the CRC of every frame
+       passed on a broken table
+   * - Invariant, a frozen bit's decision never changes while frozen
+     - Every run of an early-decision build (``early_decision``,
+       ``soft``, ``code_limits``)
+     - Checked inside the design by the checker assertion
+       ``a_frozen_decision_kept`` of ``nyl_cnu``, which the testbench
+       compiles in, and indirectly by outputs and write counts equal to
+       the model's. No port shows a frozen bit
+   * - Invariant, every job completes exactly once and in order
+     - Order check of every run; ``full_queues``, ``abort_traffic``
+     - Each record carries the oldest outstanding tag, and none is left
+       or added at the end
+   * - Corner case, all-zero LLR input
+     - ``corners`` (all builds)
+     - CRC_FAIL at zero iterations, as the model and the algorithm
+       specification give
+   * - Corner case, codeword clean on arrival
+     - ``corners``, ``code_limits``
+     - SUCCESS at zero iterations, also at limit 0 and behind slow jobs
+   * - Corner case, saturated posteriors from confidently wrong input
+     - ``corners``
+     - LLR tables of +127 and -128 at three rates match the model
+   * - Corner case, code-table write while another code decodes
+     - ``code_writes``, ``slot0_write``, ``low_rate``, ``queues``
+     - Writes to free slots take effect during a decode, the decode and
+       later jobs on every slot match the model, writes to a slot in use
+       are refused and change nothing
+   * - Corner case, abort during output backpressure
+     - ``abort``, ``abort_traffic``, ``abort_output``, ``full_queues``
+     - Early close after the presented beats, or the decode status and
+       ``LATE_ABORT`` once TLAST was shown
+   * - Four codes held and loaded at run time
+     - ``code_writes``, ``low_rate``
+     - Jobs on all four slots match the model after slots were written
+       during decodes
+   * - Code limits and codewords of 38,912 bits
+     - ``code_limits``
+     - 20 block rows, 152 block columns, 40 nonzeros per row and 800 in
+       all decode as the model says
+   * - Table that breaks the firmware rules
+     - ``bad_table``
+     - Every job completes once, in order, with a consistent record and
+       frame, and the block decodes afterwards
+   * - Job queue of 16 entries, completion queue of 16 records
+     - ``queues``, ``queue_traffic``, ``full_queues``
+     - Refusal exactly at 16 outstanding, nothing pushed into a full
+       completion queue and nothing lost, both full at once
+   * - Submit refusals and their order
+     - ``queues``, ``submit_rules``, ``framing``
+     - Each condition and the bit of the first one in table order
+   * - Status codes and their reasons
+     - ``corners``, ``fail_fast``, ``abort``, ``parity``, ``framing``
+     - Each of the seven codes with its counts and memory code
+       (``status_cg`` covers all of them)
+   * - Identification, capability and limits registers
+     - ``smoke``, ``reduced_smoke``
+     - ``ID``, ``CAPABILITY`` (lanes and build options) and ``LIMITS``
+   * - Interrupt causes, enables and clears
+     - ``irq_causes``, ``queues``
+     - ``IRQ_STATUS`` equals its causes, ``irq`` follows every enable and
+       every clear
+   * - Abort of one job, of all jobs, and tag fences
+     - ``abort``, ``abort_traffic``, ``full_queues``, ``framing``,
+       ``abort_flush``, ``abort_offered``, ``submit_rules``
+     - Outcome in every job state, ``ABORT_MISS``, ``LATE_ABORT``, fences
+       cleared by discard and by ``TAG_RELEASE``
+   * - Register access rules and counters
+     - ``queues``, ``submit_rules``, ``throughput``
+     - Refused accesses, readback, WO and WA reads, counters against the
+       model and their clear
+   * - Input frames and their timing
+     - ``framing``, ``partial_walk``, ``bank_turn``, ``throughput``
+     - Matching by tag, wrong lengths, unknown and stale frames,
+       back-to-back frames with no idle cycle
+   * - Output frames under backpressure
+     - Frame and Held beat checks of every run
+     - Beats, tag, pass flag on TLAST, no change before a beat is taken
+   * - One to three sense planes through the LLR table
+     - ``soft``, ``queues``, ``code_limits``, ``soft_recovery``
+     - Two- and three-plane reads match the model
+   * - Early decision
+     - ``early_decision`` (default, reduced)
+     - Outputs and write counts match the model, freeze and release
+       covered
+   * - Stall detection and iteration limit
+     - ``fail_fast``, ``corners``, ``limit_max``
+     - STALL and LIMIT with the model's counts, limits 0 to 255
+   * - Parity on every memory word
+     - ``parity``, ``parity_load``, ``walk_parity``
+     - Every memory and memory code
+   * - Builds without early decision or soft input
+     - ``queues``, ``submit_rules``, ``smoke`` (minimal)
+     - The minimal build, with both removed, refuses two and three planes
+       and early decision with ``SUBMIT_FEATURE`` and reports both absent
+       in ``CAPABILITY``. The builds with only one of them removed are
+       linted and elaborated in CI but not simulated
+   * - Reset of the block in mid-traffic, and an access right after it
+     - ``reset``, ``reset_control`` (all builds), ``reset_apb``
+     - Reset state of every register, no port transfer in reset, APB
+       transfers across the reset window with exact ``pready`` timing,
+       decoding afterwards
+   * - Random initial state
+     - Every run
+     - Started with ``+verilator+rand+reset+2``, and the macro models
+       start with random contents
+   * - Requests that meet
+     - ``queue_traffic``, ``code_writes``, ``submit_rules``,
+       ``abort_flush``, ``abort_offered``, ``abort_output``
+     - The outcomes of the interface specification, section 6.5
 
 4. Cover points
 ===============

@@ -1601,6 +1601,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_soft.svh"
   `include "nyl_tb_tests_cover.svh"
   `include "nyl_tb_tests_review.svh"
+  `include "nyl_tb_tests_release.svh"
 
   // ===========================================================================
   // Test selection
@@ -1642,6 +1643,12 @@ package nyl_tb_pkg;
       "abort_walk":     test_abort_walk(env);
       "partial_walk":   test_partial_walk(env);
       "walk_parity":    test_walk_parity(env);
+      "code_limits":    test_code_limits(env);
+      "irq_causes":     test_irq_causes(env);
+      "full_queues":    test_full_queues(env);
+      "submit_rules":   test_submit_rules(env);
+      "bad_table":      test_bad_table(env);
+      "reset_apb":      test_reset_apb(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
