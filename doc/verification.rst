@@ -220,7 +220,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        for the first four is also checked against the algorithm
        specification, section 5.
      - Corner cases of the requirements
-     - default, minimal
+     - default, minimal, reduced
    * - ``stop_positions``
      - Back-to-back jobs on one code in both banks, chosen with the model to
        converge at every layer position the model reaches, then limits 1 to
@@ -257,7 +257,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        ``PERF_SIGN_WR`` must equal the model's counts, and the write cut is
        printed.
      - Use case 4; design review cases 1 (frozen lanes), 3 and 11
-     - default
+     - default, reduced
    * - ``soft``
      - 30 pages read hard with limit 10, then sensed again with two or three
        planes, soft levels at three spacings and an LLR table from the NAND
@@ -341,7 +341,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        registers cleared, the held beat is not taken until a job waits, and
        the block decodes again after the code is reloaded.
      - Reset requirements; interface specification, section 3
-     - default, reduced
+     - default, minimal, reduced
    * - ``abort_traffic``
      - Up to 16 jobs outstanding in a stream with random gaps and
        backpressure, a quarter of them running to limit 8. Aborts by tag are
@@ -389,7 +389,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        written into a free slot during a decode. Each case then makes the
        checks of the ``reset`` test.
      - Reset requirements; interface specification, section 3
-     - default, reduced
+     - default, minimal, reduced
    * - ``parity``
      - Single-bit flips in every memory through its fault hook. The sign
        memory, magnitude memory, Q FIFO and code table copy A are hit in the
@@ -718,7 +718,10 @@ checks of section 2 run in every test and are named by their check name.
    * - Requests that meet
      - ``queue_traffic``, ``code_writes``, ``submit_rules``,
        ``abort_flush``, ``abort_offered``, ``abort_output``
-     - The outcomes of the interface specification, section 6.5
+     - The outcomes of the interface specification, section 6.5. Three of
+       its rows have no directed test: an ``ERR_STATUS`` clear in the cycle
+       its bit is set again, a submit in the cycle a frame clears the tag's
+       fence, and a fence set and cleared in one cycle
 
 4. Cover points
 ===============
