@@ -716,7 +716,13 @@ checks of section 2 run in every test and are named by their check name.
      - The minimal build, with both removed, refuses two and three planes
        and early decision with ``SUBMIT_FEATURE`` and reports both absent
        in ``CAPABILITY``. The builds with only one of them removed are
-       linted and elaborated in CI but not simulated
+       linted and elaborated in CI but not simulated there. They were
+       built once by hand at 32 lanes with the macro models, where
+       ``reduced_smoke``, ``queues``, ``submit_rules`` and
+       ``code_limits`` passed on both, ``soft`` on the build without early
+       decision and ``early_decision`` on the build without soft input.
+       ``bad_table`` stopped at a design checker on both, as in the
+       reduced build
    * - Reset of the block in mid-traffic, and an access right after it
      - ``reset``, ``reset_control`` (all builds), ``reset_apb``
      - Reset state of every register, no port transfer in reset, APB
