@@ -1604,6 +1604,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_cover.svh"
   `include "nyl_tb_tests_review.svh"
   `include "nyl_tb_tests_table.svh"
+  `include "nyl_tb_tests_release.svh"
 
   // ===========================================================================
   // Test selection
@@ -1656,6 +1657,12 @@ package nyl_tb_pkg;
       "table_entries":  test_table_entries(env);
       "probe_tid":      test_probe_tid(env);
       "apb_reset":      test_apb_reset(env);
+      "code_limits":    test_code_limits(env);
+      "irq_causes":     test_irq_causes(env);
+      "full_queues":    test_full_queues(env);
+      "submit_rules":   test_submit_rules(env);
+      "bad_table":      test_bad_table(env);
+      "reset_apb":      test_reset_apb(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
