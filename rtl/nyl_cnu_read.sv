@@ -135,6 +135,7 @@ module nyl_cnu_read
       nyl_post_lane_t            post;
       logic                      applied;
       logic           [MagW-1:0] old_mag;
+      logic                      old_subtract;
 
       post = nyl_post_lane_t'(post_s4[lane]);
       if (!EarlyDecision) begin
@@ -142,15 +143,19 @@ module nyl_cnu_read
       end
       applied = EarlyDecision ? sign_s4[lane].applied : 1'b1;
 
+      // The sign is masked with the magnitude, because the first visit reads
+      // sign and magnitude words that were never written
       old_mag = (position_s4 == old_s4[lane].index) ? old_s4[lane].mag2 : old_s4[lane].mag1;
+      old_subtract = !sign_s4[lane].sign;
       if (!use_old_s4 || !applied) begin
-        old_mag = '0;
+        old_mag      = '0;
+        old_subtract = 1'b0;
       end
 
       q_s4[lane].applied = EarlyDecision && use_old_s4 && applied;
       q_s4[lane].frozen = post.frozen;
       q_s4[lane].read_sign = sign_of(post.post);
-      q_s4[lane].q = post.frozen ? post.post : add_sat(post.post, old_mag, !sign_s4[lane].sign);
+      q_s4[lane].q = post.frozen ? post.post : add_sat(post.post, old_mag, old_subtract);
     end
   end
 
