@@ -247,6 +247,8 @@ foreach log [glob -nocomplain -directory $::env(LOG_DIR) $log_pattern] {
   foreach line [split [read $handle] "\n"] {
     if {[regexp {^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[} $line -> hours minutes secs]} {
       if {$hours eq ""} { set hours 0 }
+      # Leading zeros would read as octal
+      scan "$hours $minutes $secs" "%d %d %f" hours minutes secs
       set seconds [expr {$seconds + 3600 * $hours + 60 * $minutes + $secs}]
     }
   }
