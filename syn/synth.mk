@@ -14,15 +14,35 @@ SYN_BUILD   := default
 
 # Layout runs one unit at a time, each below PNR_MAX_CELLS cells after
 # synthesis. The job queue does not depend on Z and is taken at full size, the
-# other units at the reduced size. The core runs as its three parts. The work
-# folder can be moved out of the build folder, for example PNR_WORK=/work/pnr.
+# check node unit at Z = 16, because at the reduced size it is above the
+# limit, and the other units at the reduced size. The core runs as its three
+# parts. The work folder can be moved out of the build folder, for example
+# PNR_WORK=/work/pnr.
 PNR_UNITS     := nyl_banks nyl_code_table nyl_out nyl_ingest nyl_sched nyl_term nyl_jobq \
                  nyl_cnu
 PNR_MAX_CELLS := 40000
 PNR_CORES     ?= 3
 PNR_WORK      ?= $(BUILD)/pnr
 
+PNR_LANES_nyl_cnu := 16
+
 pnr_build = $(if $(filter nyl_jobq,$(1)),default,reduced)
+pnr_lanes = $(or $(PNR_LANES_$(1)),$(call build_lanes,$(call pnr_build,$(1))))
+pnr_ed    = $(call build_ed,$(call pnr_build,$(1)))
+pnr_soft  = $(call build_soft,$(call pnr_build,$(1)))
+
+# One layout flow invocation and its flow folders: work folder, unit; work
+# folder, kind, unit
+pnr_flow = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+             -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(SYN_CONFIG) \
+             WORK_HOME=$(1) \
+             NYL_RTL=$(ROOT)/rtl \
+             NYL_UNIT=$(2) \
+             NYL_LANES=$(call pnr_lanes,$(2)) \
+             NYL_ED=$(call pnr_ed,$(2)) \
+             NYL_SOFT=$(call pnr_soft,$(2))
+pnr_dir  = $(1)/$(2)/asap7/$(3)/lanes$(call pnr_lanes,$(3))_ed$(call pnr_ed,$(3))_soft$(call pnr_soft,$(3))
 
 # One flow invocation: work folder, unit, build
 syn_flow = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
@@ -101,14 +121,14 @@ pnr: check-flow
 # The cell count is checked on the synthesized netlist before any layout step
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
 	rm -f $(PNR_WORK)/$*_summary.txt
-	$(call syn_flow,$(PNR_WORK),$*,$(call pnr_build,$*)) synth
+	$(call pnr_flow,$(PNR_WORK),$*) synth
 	$(PYTHON) $(SYN_CHECK) --max-cells $(PNR_MAX_CELLS) \
-	  --synth-stat $(call syn_dir,$(PNR_WORK),reports,$*,$(call pnr_build,$*))/synth_stat.txt
-	$(call syn_flow,$(PNR_WORK),$*,$(call pnr_build,$*)) NUM_CORES=$(PNR_CORES) route
-	$(call syn_flow,$(PNR_WORK),$*,$(call pnr_build,$*)) run RUN_SCRIPT=$(SYN_STA_TCL) \
+	  --synth-stat $(call pnr_dir,$(PNR_WORK),reports,$*)/synth_stat.txt
+	$(call pnr_flow,$(PNR_WORK),$*) NUM_CORES=$(PNR_CORES) route
+	$(call pnr_flow,$(PNR_WORK),$*) run RUN_SCRIPT=$(SYN_STA_TCL) \
 	  RUN_LOG_NAME_STEM=sta_route NYL_STAGE=route NYL_SUMMARY=$(PNR_WORK)/$*_summary.txt
 	$(PYTHON) $(SYN_CHECK) $(PNR_WORK)/$*_summary.txt \
-	  --reports $(call syn_dir,$(PNR_WORK),reports,$*,$(call pnr_build,$*))
+	  --reports $(call pnr_dir,$(PNR_WORK),reports,$*)
 
 # =============================================================================
 # Gate-level simulation
