@@ -43,7 +43,7 @@ NYL_UTIL_nyl_jobq         = 45
 NYL_UTIL_nyl_ingest       = 45
 NYL_UTIL_nyl_core         = 30
 NYL_UTIL_nyl_sched        = 45
-NYL_UTIL_nyl_cnu          = 30
+NYL_UTIL_nyl_cnu          = 40
 NYL_UTIL_nyl_term         = 45
 NYL_UTIL_nyl_banks        = 25
 NYL_UTIL_nyl_out          = 45
@@ -113,6 +113,15 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55
 export MACRO_PLACE_HALO   = 2 2
+
+# Macros stand in columns beside 16 um channels of cells. Placed by the
+# automatic placer, 2 um apart and pin edge to pin edge, the 20 macros of
+# nyl_banks left their pins and hold buffers no room, and detailed routing
+# ended its first pass with 3,682 violations.
+ifneq ($(NYL_MACROS),)
+export MACRO_PLACEMENT_TCL = $(NYL_SYN)/macro_place.tcl
+export NYL_MACRO_CHANNEL   = 16
+endif
 
 # -----------------------------------------------------------------------------
 # Timing repair
