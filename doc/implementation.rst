@@ -120,8 +120,9 @@ tree inserts a delay cell (as in the layout of ``nyl_banks``, section 4), so
 
 ``make pnr`` takes each unit through the flow from synthesis to detailed
 routing, one after another. A run must stay below 40,000 cells after
-synthesis, so the job queue is taken at full size, which it does not depend
-on, and the other units at the reduced size (Z = 32). The core is above the
+synthesis. The job queue does not depend on Z and is taken at full size. The
+check node unit is above the limit at Z = 32 and is taken at Z = 16, and the
+other units are taken at the reduced size (Z = 32). The core is above the
 limit at Z = 32 and is taken as its three parts (``nyl_sched``, ``nyl_cnu``
 and ``nyl_term``). The top level, which holds only the reset synchronizer and
 the wiring between the units, is not laid out on its own.
@@ -139,15 +140,37 @@ Unit                Z       Cells     In ``make pnr``
 ``nyl_code_table``  none    2,000     yes
 ``nyl_sched``       none    6,266     yes
 ``nyl_term``        32      1,279     yes
-``nyl_cnu``         32      47,387    yes, fails the cell count check
+``nyl_cnu``         16      23,600    yes
+``nyl_cnu``         32      47,387    no, above the limit
 ``nyl_core``        32      54,202    no, taken as its three parts
 ==================  ======  ========  ====================================
 
-``nyl_cnu`` is above the limit at the smallest Z that the block supports, so
-``make pnr`` fails on its cell count before any layout step. Its own parts
-(``nyl_cnu_read``, ``nyl_cnu_write`` and ``nyl_edec``) would have to be laid
-out apart from the check node logic and the memories that ``nyl_cnu`` itself
-holds, which the flow does not do.
+``nyl_cnu`` is laid out at Z = 16, a lane count that the block itself does
+not offer. Its RTL takes the lane count as a parameter and needs no change
+for it. At Z = 16 the unit passes Verilator lint and slang with the
+warnings of ``make lint`` fatal, with and without the macro wrappers, and its
+unit testbench (``dv/unit/cnu``) was run at Z = 16 with early decision on
+seeds 1 to 9. Seeds 2 and 5 stop on the checker assertion
+``a_frozen_decision_kept`` and the other seven pass. The same assertion stops
+seed 12 at Z = 32, where seeds 1 to 11 pass, so the failure is not one of
+Z = 16 alone. Each of the three stops is in a job into which the testbench
+injects a fault (every seventh job), and the cause has not been traced. The
+layout at Z = 16 shows the unit's timing and routing with half the lanes of
+the reduced build. Most of its logic is repeated per lane, so its paths
+keep their depth, but the shared controls drive half the load and the two
+lane popcounts count half as many bits as at Z = 32.
+
+The macros of a unit stand in columns, placed by ``syn/macro_place.tcl``
+rather than by the flow's automatic macro placer. Every ASAP7 macro has all
+its pins on its left edge, so the columns go in back-to-back pairs, and every
+pin edge faces a 16 um channel of standard cell rows. The channel holds the
+flops and hold buffers of those pins. The automatic placer had stood the 20
+macros of ``nyl_banks`` 4 um apart, pin edge to pin edge, with those 4 um
+kept free of cells. Eleven of them stood in one row along the bottom edge,
+and the cells of their pins, with most of that run's 2,306 hold buffers,
+were packed into the strip above that row, at up to 81 % local density
+against the 55 % aimed at. Detailed routing ended its first pass with 3,682
+violations, most of them on M2.
 
 The virtual clock of a unit takes the insertion delay of the unit's own
 clock tree as its latency. The figures in the constraint file are read from
@@ -156,35 +179,58 @@ from the unit's size. Each routed unit writes its measured insertion delay
 to ``nyl_route_clock_latency.rpt``, which is compared with the figure taken.
 
 The layout results are given in the table below. Slacks are from the routed
-design with extracted parasitics unless a stage is named.
+design with extracted parasitics unless a stage is named. Each figure was
+measured by ``make pnr-U`` for its unit ``U``.
 
-==============  =========================  ===========  ===========  ===========  ===========  =========  =====
-Unit            Stage reached              Setup, WC    Setup, BC    Hold, WC     Hold, BC     Unrouted   DRC
-==============  =========================  ===========  ===========  ===========  ===========  =========  =====
-``nyl_term``    routed, check passed       +1,262.8 ps  +1,533.6 ps  +35.3 ps     +37.2 ps     0          0
-``nyl_out``     routed, check passed       +692.6 ps    +879.9 ps    +22.6 ps     +5.4 ps      0          0
-``nyl_banks``   stopped in detailed route  +361.7 ps    not timed    not timed    +9.3 ps      not known  3,682
-``nyl_jobq``    failed in clock tree       met          not timed    not timed    -205.8 ps    all        none
-==============  =========================  ===========  ===========  ===========  ===========  =========  =====
+==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
+Unit                Stage reached                Setup, WC    Setup, BC    Hold, WC     Hold, BC     Unrouted   DRC
+==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
+``nyl_term``        routed, check passed         +1,262.8 ps  +1,533.6 ps  +35.3 ps     +37.2 ps     0          0
+``nyl_out``         routed, check passed         +692.6 ps    +879.9 ps    +22.6 ps     +5.4 ps      0          0
+``nyl_sched``       routed, check passed         +739.7 ps    +906.5 ps    +31.2 ps     +0.4 ps      0          0
+``nyl_banks``       in detailed routing          met          not timed    not timed    met          not known  not known
+``nyl_jobq``        in detailed routing          met          not timed    not timed    met          not known  not known
+``nyl_ingest``      in detailed routing          not known    not known    not known    not known    not known  not known
+``nyl_code_table``  not yet run                  not known    not known    not known    not known    not known  not known
+``nyl_cnu``         floorplanned                 not known    not known    not known    not known    not known  not known
+==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 
-The figures of ``nyl_banks`` are from global routing, and its hold figure is
-the worst over both corners. The figures of ``nyl_jobq`` are from the clock
-tree step, after hold repair.
+Where a run had not reached routing, "met" is the timing repair's own report
+after global routing, with no setup violation and every hold violation
+repaired to the 20 ps margin.
 
 ``nyl_term`` has 1,511 cells and 194.3 um2 after routing, in 433 s of flow
-time. ``nyl_out`` has 3,048 cells and 413.9 um2 after routing, in 1,078 s. ``nyl_banks`` has 14,049 instances and 6,797.7 um2 (5,617.9 um2 of
-macros) after global routing, and its detailed routing had 3,682 violations
-after the first of its passes when it was stopped.
+time. ``nyl_out`` has 3,048 cells and 413.9 um2 after routing, in 1,078 s.
+``nyl_sched`` has 7,592 cells and 907.9 um2 after routing, in 2,997 s. Its
+hold slack at BC is the thinnest of the passing units, on a path from a flop
+straight to an output port.
 
-The layout of ``nyl_jobq`` ran before its virtual clock took the unit's own
-insertion delay. With the whole block's 450 ps, 744 outputs missed hold by up
-to 264.6 ps once the tree was built, and hold repair stopped with error
-RSZ-0060 after 5,092 buffers. The layout of ``nyl_banks`` (20 macros) met
-setup and hold after global routing, with 2,306 hold buffers at the macro
-write pins. Its detailed routing had run for an hour when it was stopped, in
-the second of its passes, to free the machine for the layout of
-``nyl_term``. ``nyl_ingest``, ``nyl_code_table`` and ``nyl_sched`` have not
-been laid out, and ``nyl_jobq`` not again since its constraints changed.
+The layout of ``nyl_banks`` with the macro columns keeps its cells below
+42 % density in every 8 um square, and needed 7 hold buffers, against 2,306
+in the earlier run. The earlier run timed its ports against a virtual clock
+latency of 150 ps and this one against 200 ps, which is the likely reason
+for the difference. At 80 % of its first detailed routing pass the run had
+1,211 violations, against 2,361 at the same point of the earlier run. The
+first pass of a unit without macros also ends with violations (1,682 for
+``nyl_sched``, which then routed clean), so this count alone does not show
+whether the earlier placement would also have converged. It shows that the
+new one leaves about half the violations for the later passes to repair. A
+pass over the 164 um square die takes about an hour on two threads of the
+loaded machine, so its routing had not ended when these figures were taken.
+
+The layout of ``nyl_jobq`` is the first since its virtual clock took the
+unit's own insertion delay. The clock tree step found 72 hold violations
+and repaired them with 43 buffers, where the earlier run with the whole
+block's 450 ps had stopped with error RSZ-0060 after 5,092 buffers. After
+global routing the worst hold slack before repair was -0.1 ps, and 803
+buffers brought 578 endpoints to the 20 ps margin. Every endpoint that the
+repair log lists is an output port. Setup had no violation at either
+step. Detailed routing had 1,221 violations at 30 % of its first pass.
+
+``nyl_cnu`` at Z = 16 has been synthesized (23,600 cells, with 2
+``fakeram7_64x256`` and 11 ``fakeregfile_128x64``) and floorplanned on a
+156 um square die, with its 13 macros in two column pairs. Its layout
+waits for a free slot on the machine.
 
 5. Gate-level test
 ==================
