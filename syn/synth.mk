@@ -199,8 +199,10 @@ set seconds 0
 foreach log [glob -nocomplain -directory $::env(LOG_DIR) $log_pattern] {
   set handle [open $log r]
   foreach line [split [read $handle] "\n"] {
+    # Fields such as 08 are read as decimal, which expr would take for octal
     if {[regexp {^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[} $line -> hours minutes secs]} {
       if {$hours eq ""} { set hours 0 }
+      scan "$hours $minutes $secs" "%d %d %f" hours minutes secs
       set seconds [expr {$seconds + 3600 * $hours + 60 * $minutes + $secs}]
     }
   }
