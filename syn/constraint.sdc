@@ -20,11 +20,13 @@ set clk_period  2604
 # has a smaller tree than the whole block. Its figure is read from the tree of
 # an earlier layout of the unit where one was run, and otherwise scaled from
 # the unit's size. The fast corner is taken because hold is checked there.
-# nyl_cnu is laid out at Z = 16, where it is about the size of nyl_jobq.
+# nyl_cnu is laid out at Z = 16, where it is about the size of nyl_jobq. The
+# first routed nyl_ingest, timed with 150 ps, had a tree of 67 ps at its
+# earliest flop and missed hold by 1.8 ps on a flop-to-output path.
 set insertion_delays {
   nyl_top         450
   nyl_jobq        180
-  nyl_ingest      150
+  nyl_ingest      100
   nyl_core        250
   nyl_sched       120
   nyl_cnu         180
