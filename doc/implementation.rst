@@ -190,8 +190,8 @@ Unit                Stage reached                Setup, WC    Setup, BC    Hold,
 ``nyl_sched``       routed, check passed         +739.7 ps    +906.5 ps    +31.2 ps     +0.4 ps      0          0
 ``nyl_banks``       in detailed routing          met          not timed    not timed    met          not known  not known
 ``nyl_jobq``        in detailed routing          met          not timed    not timed    met          not known  not known
-``nyl_ingest``      in detailed routing          not known    not known    not known    not known    not known  not known
-``nyl_code_table``  not yet run                  not known    not known    not known    not known    not known  not known
+``nyl_ingest``      routed, check failed         +390.9 ps    +739.1 ps    +54.2 ps     -1.8 ps      0          0
+``nyl_code_table``  in floorplan                 not known    not known    not known    not known    not known  not known
 ``nyl_cnu``         floorplanned                 not known    not known    not known    not known    not known  not known
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 
@@ -204,6 +204,18 @@ time. ``nyl_out`` has 3,048 cells and 413.9 um2 after routing, in 1,078 s.
 ``nyl_sched`` has 7,592 cells and 907.9 um2 after routing, in 2,997 s. Its
 hold slack at BC is the thinnest of the passing units, on a path from a flop
 straight to an output port.
+
+``nyl_ingest`` has 10,716 cells and 1,199.4 um2 after routing, in 4,657 s.
+It missed hold at BC by 1.8 ps, and by 0.7 ps on a second path, each from a
+flop straight to an output port. Its ports were timed against 150 ps of
+latency, while its tree reaches its earliest flop after 66.8 ps at BC, so
+hold repair had to delay every such output by the difference. The repair
+works from estimated parasitics, and after extraction two outputs fell
+short of it. The constraint file now takes 100 ps for the unit, and the
+layout has not yet been repeated with it. The summary of this run first
+stopped on a flow time over an hour, which the timing script read wrongly,
+and was written again once that was mended. ``nyl_code_table`` is laid out
+with the automatic macro placer of the earlier configuration.
 
 The layout of ``nyl_banks`` with the macro columns keeps its cells below
 42 % density in every 8 um square, and needed 7 hold buffers, against 2,306
