@@ -188,11 +188,11 @@ Unit                Stage reached                Setup, WC    Setup, BC    Hold,
 ``nyl_term``        routed, check passed         +1,262.8 ps  +1,533.6 ps  +35.3 ps     +37.2 ps     0          0
 ``nyl_out``         routed, check passed         +692.6 ps    +879.9 ps    +22.6 ps     +5.4 ps      0          0
 ``nyl_sched``       routed, check passed         +739.7 ps    +906.5 ps    +31.2 ps     +0.4 ps      0          0
-``nyl_banks``       in detailed routing          met          not timed    not timed    met          not known  not known
+``nyl_banks``       killed in detailed routing   met          not timed    not timed    met          not known  not known
 ``nyl_jobq``        in detailed routing          met          not timed    not timed    met          not known  not known
 ``nyl_ingest``      routed, check failed         +390.9 ps    +739.1 ps    +54.2 ps     -1.8 ps      0          0
 ``nyl_code_table``  in floorplan                 not known    not known    not known    not known    not known  not known
-``nyl_cnu``         floorplanned                 not known    not known    not known    not known    not known  not known
+``nyl_cnu``         in clock tree synthesis      not known    not known    not known    not known    not known  not known
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 
 Where a run had not reached routing, "met" is the timing repair's own report
@@ -226,9 +226,11 @@ for the difference. At 80 % of its first detailed routing pass the run had
 first pass of a unit without macros also ends with violations (1,682 for
 ``nyl_sched``, which then routed clean), so this count alone does not show
 whether the earlier placement would also have converged. It shows that the
-new one leaves about half the violations for the later passes to repair. A
-pass over the 164 um square die takes about an hour on two threads of the
-loaded machine, so its routing had not ended when these figures were taken.
+new one leaves about half the violations for the later passes to repair.
+The first pass over the 164 um square die had run for 58 minutes on two
+threads of the loaded machine when the kernel stopped the router for want
+of memory, at 7.3 GB, so the run has no routed result. The earlier run had
+reached 7.4 GB in the same pass.
 
 The layout of ``nyl_jobq`` is the first since its virtual clock took the
 unit's own insertion delay. The clock tree step found 72 hold violations
@@ -241,8 +243,8 @@ step. Detailed routing had 1,221 violations at 30 % of its first pass.
 
 ``nyl_cnu`` at Z = 16 has been synthesized (23,600 cells, with 2
 ``fakeram7_64x256`` and 11 ``fakeregfile_128x64``) and floorplanned on a
-156 um square die, with its 13 macros in two column pairs. Its layout
-waits for a free slot on the machine.
+156 um square die, with its 13 macros in two column pairs. Its layout had
+reached the clock tree step when these figures were taken.
 
 5. Gate-level test
 ==================
