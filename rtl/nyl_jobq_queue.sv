@@ -157,10 +157,19 @@ module nyl_jobq_queue
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < QueueDepth; slot++) begin
-      if (slot_alloc[slot]) begin
-        slot_desc_q[slot] <= jobq_queue_submit_desc;
+  // The descriptors are reset although every use is gated by the slot state,
+  // because synthesis can fold the tag compares of empty slots into the input
+  // control so that an unknown start reaches s_axis_tready in simulation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < QueueDepth; slot++) begin
+        slot_desc_q[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < QueueDepth; slot++) begin
+        if (slot_alloc[slot]) begin
+          slot_desc_q[slot] <= jobq_queue_submit_desc;
+        end
       end
     end
   end
