@@ -190,7 +190,7 @@ The cases below came from a reading of the specification after the
 back-to-back input path, the registered APB response, the sliced posterior
 banks and the packed code tables were added. Cases 13 to 23 were worked
 through the RTL, and those with a test in the last column are shown by a
-directed top-level test. The cases marked open have not been finished.
+directed top-level test. No case is open.
 
 .. list-table::
    :header-rows: 1
