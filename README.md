@@ -89,7 +89,7 @@ whole run is well over the half hour that CI aims at.
 | `make ed-measure`, `make ed-fer` | Early-decision write cut and frame error rates on the reference model, outside CI |
 | `make synth` | Full-size synthesis and static timing with the OpenROAD flow on ASAP7, outside CI |
 | `make pnr` | Layout of every unit in turn from one config and SDC, outside CI |
-| `make gls` | Reset and register test of the reduced build's synthesized netlist in Icarus, outside CI |
+| `make gls` | The reduced build's synthesized netlist in Icarus from an unknown state (reset, registers and one decode) and under the top-level testbench in Verilator (`reduced_smoke`), outside CI |
 
 The shipped builds are `default` (Z = 256 with early decision and soft
 input), `no_ed`, `no_soft`, `minimal` (both options removed) and `reduced`
@@ -154,8 +154,6 @@ fails, or a weakness found in review, with its reason.
 | Layout incomplete | `nyl_term` and `nyl_out` pass. `nyl_cnu` is 47,387 cells at Z = 32, over the 40,000 cells a run may take, so `make pnr` fails on it. `nyl_banks` was stopped after an hour of detailed routing with 3,682 violations after the first pass. `nyl_jobq`, `nyl_ingest`, `nyl_code_table` and `nyl_sched` were not laid out with the present constraints. An earlier `nyl_jobq` run, with the whole block's clock latency on its ports, failed hold repair in clock-tree synthesis. |
 | Gate-level check is a register test | `make gls` runs its own reset and register test on the reduced netlist, not one of the decode tests of the top-level testbench. The macro models start from random contents rather than X. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
-| `abort_offered` fails | The sweep does not yet place a first beat two cycles after the abort's access cycle, so the test fails its own reach check. Its status and fence checks pass. |
-| Design review case 17 open | The probe of a waiting first beat has no directed test. A transfer cut by reset has no directed test. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
 | Repeated columns not checked end to end | The interface specification admits a row that repeats a column and states its outcome, and the scheduler proof and unit test check its read-after-write order and issue cycles. The reference model refuses such a table, so no top-level test decodes one against the model. |
 | Unwritten code table entries can decode wrongly | An entry that firmware never wrote holds random data. Bad parity or a column or shift out of range ends the job PARITY_ERROR, but an in-range entry with good parity decodes another code, and only the zero syndrome and the CRC guard its pass flag. The scheduler checks the column but not the shift of copy A, because it has no lane count, so a copy A shift of Z or more that copy B does not share is taken modulo Z. |
