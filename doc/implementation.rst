@@ -272,8 +272,8 @@ reached the clock tree step when these figures were taken.
 ``make gls`` synthesizes the reduced build (Z = 32, early decision and soft
 input) with the flow's Yosys step and simulates its netlist
 (``1_2_yosys.v``) with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``)
-and the behavioural macro models of ``dv/macros``. The netlist has 94,981
-cells: 94,911 standard cells, of which 11,302 are flops (2,680 with
+and the behavioural macro models of ``dv/macros``. The netlist has 103,478
+cells: 103,408 standard cells, of which 12,471 are flops (5,769 with
 asynchronous reset), and 70 macros (67 ``fakeregfile_128x64`` and 3
 ``fakeram7_64x256``). The simulations are zero-delay, and the specify blocks
 of the cell models are ignored.
@@ -293,9 +293,7 @@ Target                   Simulator  Start state                             Test
 Every run fails on an unknown control output, a mismatch against its
 reference, a compile failure or a time-out (``GLS_TIMEOUT``, 5,400 s per
 run), and ``make gls`` fails when the netlist is missing. A run that fails
-for its recorded reason only is reported as a known failure and does not
-fail the target, as in the test lists. The one known failure is
-``gls-x-decode``, described in section 5.3.
+for any reason fails the target.
 
 5.1 Icarus test
 ---------------
@@ -364,9 +362,9 @@ Icarus runs include the compile.
 =====================================  ==========================  ==========  ===========
 Step                                   Result                      Wall time   Peak memory
 =====================================  ==========================  ==========  ===========
-Synthesis of the reduced build         94,981 cells                8 min 32 s  0.5 GB
+Synthesis of the reduced build         103,478 cells               not timed   0.5 GB
 ``gls-reset``                          Pass, 202 ns simulated      51 s        1.0 GB
-``gls-x-decode``                       Fails (known), at 991 ns    67 s        1.0 GB
+``gls-x-decode``                       Pass, 1,297 ns simulated    not timed   1.0 GB
 ``gls-random-decode``                  Pass, 1,297 ns simulated    71 s        1.0 GB
 Verilator build of ``gls``             No warning                  7 min 32 s  1.8 GB
 ``gls-decode``                         Pass, 77 us simulated       16 to 22 s  13 MB
@@ -387,25 +385,18 @@ sent. It is qualified by a known low ``m_axis_tvalid``.
 
 In ``gls-random-decode`` the job completes with ``CRC_FAIL`` in 2 iterations
 and every output is known, so flops that start unknown do not reach the
-outputs. In ``gls-x-decode`` the same job makes ``m_axis_tvalid`` unknown
-at 944 ns, while the job decodes, and ``irq`` one cycle later. Traced back
-in the netlist, the unknown values come from the words of the sign and
-magnitude memories that have not been written in this codeword. In the
-first iteration they are still read into the read stage
-(``u_core.u_cnu.u_read.old_s4`` and the sign memory read data), and the Q
-values computed from them (``u_read.q_s5``) are written to the Q FIFO with
-an unknown parity bit. When the write pass reads them back, the Q FIFO
-parity check (``u_core.u_cnu.cnu_term_perr_valid``) is unknown, which makes
-the parity flag and verdict of ``nyl_term`` (``u_term.perr_q``,
-``u_term.term_verdict``) unknown, and from there ``m_axis_tvalid`` and
-``irq``. The Nylon-LDPC Microarchitecture (section 2) states that the core
-ignores the sign and magnitude memories in the first iteration, and the RTL
-tests and ``gls-random-decode`` pass with random contents. In four-valued
-simulation of the netlist, however, the first-iteration Q values and their
-parity still depend on those words, so memories that power up unknown leave
-the Q FIFO parity check, and with it the job status, unknown. Whether every
-content gives the same result in the netlist (an X-pessimism of the
-simulation only) has not been decided.
+outputs. ``gls-x-decode`` runs the same job with every memory word unknown
+as well, and passes with the same record.
+
+Two changes to the RTL came from these runs. The first iteration reads sign
+and magnitude words that were never written in the codeword. Their
+magnitude was masked, but the sign still chose between adding and
+subtracting zero, so with unknown words the Q values and the Q FIFO parity
+became unknown and reached ``m_axis_tvalid`` and ``irq``. The read stage now
+masks the sign with the magnitude. Separately, after the scheduler and check
+node changes the netlist folded the tag compares of empty job queue slots
+into the input control, so ``s_axis_tready`` stayed unknown after reset. The
+job queue descriptors are now reset.
 
 Not covered at gate level: timing (no delays are annotated), the routed
 netlists, the default and other builds, soft input in the Icarus test, every

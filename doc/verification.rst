@@ -573,19 +573,13 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        order with SUCCESS, CRC_FAIL, LIMIT, STALL or PARITY_ERROR and a
        record and frame that agree (pass flag exactly on SUCCESS with a
        matching CRC). The jobs on slot 0 match the model, and slot 1
-       decodes as the model says once it is written correctly. In the
-       reduced build the checker assertion ``a_reads_balanced`` of
-       ``nyl_cnu`` stops the run at the column beyond the banks, so that
-       run is listed as a known failure. With the repeated column first,
-       ``a_no_read_of_row_written`` of the macro-mapped banks stopped it.
-       Jobs on never-written entries end PARITY_ERROR on copy B, and jobs
-       with a column between ``cols`` and 152 end PARITY_ERROR on the
-       posterior bank, although section 6.6 of the interface specification
-       says no parity error is raised on a word that was not written for
-       its current use. The test accepts both.
+       decodes as the model says once it is written correctly. Before the
+       scheduler counted the reads of a repeated column and checked the
+       column range, checker assertions of ``nyl_cnu`` and of the
+       macro-mapped banks stopped this test in the reduced build.
      - Interface specification, section 4.6 (a broken table never hangs
        the block)
-     - minimal, reduced (known failure)
+     - minimal, reduced
    * - ``reset_apb``
      - A ``JOB_LLR0`` write is started from three edges before ``rst_n``
        rises to three edges after it, so that its setup and access phases
@@ -736,9 +730,7 @@ checks of section 2 run in every test and are named by their check name.
    * - Table that breaks the firmware rules
      - ``bad_table``
      - Every job completes once, in order, with a consistent record and
-       frame, and the block decodes afterwards. Passes in the minimal
-       build. In the reduced build two design checkers stop the run on a
-       column beyond the banks and on a repeated column
+       frame, and the block decodes afterwards
    * - Job queue of 16 entries, completion queue of 16 records
      - ``queues``, ``queue_traffic``, ``full_queues``
      - Refusal exactly at 16 outstanding, nothing pushed into a full
@@ -796,8 +788,9 @@ checks of section 2 run in every test and are named by their check name.
        ``reduced_smoke``, ``queues``, ``submit_rules`` and
        ``code_limits`` passed on both, ``soft`` on the build without early
        decision and ``early_decision`` on the build without soft input.
-       ``bad_table`` stopped at a design checker on both, as in the
-       reduced build
+       ``bad_table`` stopped at a design checker on both before the
+       scheduler counted repeated columns and checked the column range,
+       and was not run on them again
    * - Reset of the block in mid-traffic, and an access right after it
      - ``reset``, ``reset_control`` (all builds), ``reset_apb``
      - Reset state of every register, no port transfer in reset, APB

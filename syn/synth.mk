@@ -149,17 +149,11 @@ GLS_SEED    := 31
 GLS_CODE    := $(ROOT)/dv/tests/cases/small.code
 GLS_TIMEOUT ?= 5400
 
-# A failing run kept in with its reason and reported without failing the
-# target, as in the test lists. The reason holds only while the log shows
-# nothing but unknown control outputs and the read data they hide.
-GLS_X_DECODE_KNOWN := unknown first-iteration sign and magnitude words reach the Q FIFO \
-                      parity check and from there m_axis_tvalid and irq
-
 .PHONY: gls gls-netlist gls-icarus-x gls-icarus-random gls-reset gls-x-decode \
         gls-random-decode gls-decode
 
 gls: gls-reset gls-x-decode gls-random-decode gls-decode
-	@echo "gls: every run passed or failed only as known"
+	@echo "gls: every run passed"
 
 gls-netlist: check-flow | $(GLS_WORK)
 	$(call syn_flow,$(GLS_WORK),nyl_top,$(GLS_BUILD)) synth
@@ -200,15 +194,7 @@ gls-random-decode: gls-icarus-random
 
 gls-x-decode: gls-icarus-x
 	$(call gls_icarus_run,x,x_decode.log,+DECODE +CODE=$(GLS_CODE))
-	@log=$(GLS_WORK)/x_decode.log; \
-	if grep -q "^GLS PASS" $$log; then \
-	  echo "gls-x-decode: pass (known: $(GLS_X_DECODE_KNOWN), now passes)"; \
-	elif grep -q "^GLS FAIL" $$log && ! grep -q "time-out" $$log \
-	     && ! grep " ERROR " $$log | grep -qv "unknown control output\|prdata unknown"; then \
-	  echo "gls-x-decode: FAIL, known: $(GLS_X_DECODE_KNOWN)"; \
-	else \
-	  echo "gls-x-decode: FAIL"; exit 1; \
-	fi
+	grep -q "^GLS PASS" $(GLS_WORK)/x_decode.log
 
 # The last result line decides, as in the test lists
 gls-decode: gls-netlist

@@ -134,14 +134,18 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Full-size synthesis (default build): cells, area | 521,937 cells, 177,859.5 um2 (62,923.6 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 3,973 s of flow time, 3.07 GiB peak memory | | `make synth` |
-| Worst setup slack at the slow and fast corners, full size | +896.1 ps WC (`paddr` to the job queue fence table), +1,378.2 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
+| Worst setup slack at the slow and fast corners, full size, on the sources before the scheduler's column counts and the reset job descriptors | +896.1 ps WC (`paddr` to the job queue fence table), +1,378.2 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
 | `nyl_code_table` alone at full size, ports budgeted as for units: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
 | Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
 | Worst setup slack at the slow corner inside the block, full size | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
 | Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to Q FIFO macro write data), reported but not judged before the clock tree | none after synthesis, at least 0 after routing | `make synth` |
 | Layout of `nyl_term` (Z = 32): cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 1,511 cells, 194.3 um2, +1,262.8, +1,533.6, +35.3, +37.2 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
 | Layout of `nyl_out` (Z = 32), same figures | 3,048 cells, 413.9 um2, +692.6, +879.9, +22.6, +5.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
-| Reduced build netlist (94,316 cells) in Icarus from unknown state: reset, register reads and a bad access, every control output known after reset | passes | passes | `make gls` |
+| `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
+| Layout of `nyl_sched` with one scoreboard bit per column, same figures | 7,592 cells, 907.9 um2, +739.7, +906.5, +31.2, +0.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
+| Layout of `nyl_ingest` (Z = 32), same figures | 10,716 cells, 1,199.4 um2, +390.9, +739.1, +54.2, -1.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
+| Reduced build netlist (103,478 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
+| Same netlist under the top-level testbench in Verilator, `reduced_smoke` seed 31 (76 jobs) with port checks against the reference model | GLSDECODE | passes | `make gls` (`gls-decode`) |
 
 ## Known issues
 
@@ -151,8 +155,9 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete | `nyl_term` and `nyl_out` pass. `nyl_cnu` is 47,387 cells at Z = 32, over the 40,000 cells a run may take, so `make pnr` fails on it. `nyl_banks` was stopped after an hour of detailed routing with 3,682 violations after the first pass. `nyl_jobq`, `nyl_ingest`, `nyl_code_table` and `nyl_sched` were not laid out with the present constraints. An earlier `nyl_jobq` run, with the whole block's clock latency on its ports, failed hold repair in clock-tree synthesis. |
-| Gate-level check is a register test | `make gls` runs its own reset and register test on the reduced netlist, not one of the decode tests of the top-level testbench. The macro models start from random contents rather than X. |
+| Layout incomplete | `nyl_term`, `nyl_out` and `nyl_sched` (with one scoreboard bit per column) pass. `nyl_ingest` routed with no violation but missed hold at the fast corner by 1.8 ps on two flop-to-port paths, because its ports were timed against 150 ps of clock latency while its tree reaches the first flop after 66.8 ps. The constraints now take 100 ps, and the layout was not repeated. `nyl_banks` has no routed result after two attempts: the router was stopped by the kernel for want of memory at 7.3 GB, 58 minutes into its first pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired, and was stopped in its first detailed routing pass (2,334 violations at 60 %). `nyl_cnu`, taken at Z = 16 because it is above the cell limit at Z = 32, stopped in clock tree synthesis when hold repair reached its buffer limit (914 endpoints, 5,773 buffers). CODETABLE_RESULT SCHED_RESULT |
+| Full-size synthesis not repeated on the final sources | The full-size run that met setup came before the scheduler's column counts, the reset job queue descriptors and the masked first-visit sign. `nyl_sched` alone meets setup by 598.7 ps with the counts. The reset descriptors add no logic to a path, and the masked sign adds one gate ahead of the read stage's adder, on paths that had at least 993.6 ps of slack in that run. |
+| Gate-level runs cover one top-level test | `make gls` runs `reduced_smoke` on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. The runs are zero-delay, routed netlists are not simulated, and tests that read internal probes or inject faults cannot run on a netlist. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
 | Repeated columns not checked end to end | The interface specification admits a row that repeats a column and states its outcome, and the scheduler proof and unit test check its read-after-write order and issue cycles. The reference model refuses such a table, so no top-level test decodes one against the model. |
@@ -160,5 +165,7 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI takes over an hour | `make coverage` runs the whole top-level list again on instrumented builds, and `make mutants` builds a copy of the RTL per mutant, so a CI run takes about 70 to 90 minutes on eight cores against the half hour aimed at. Sharing the top-level runs between `make test` and `make coverage` would remove most of the repeat. |
+| CI takes longer than half an hour | `make coverage` runs the whole top-level list again on instrumented builds, and `make mutants` builds a copy of the RTL per mutant. The last CI run before the tests of this release took 2,734 s, and CITIME. Sharing the top-level runs between `make test` and `make coverage` would remove most of the repeat. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
+| Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
+| Companion blocks not built | The read-threshold tracking engine and the cross-die XOR parity rebuild engine are separate blocks, each usable alone, and are not part of this repository. |
