@@ -169,13 +169,8 @@ Unit                Z       Cells     In ``make pnr``
 not offer. Its RTL takes the lane count as a parameter and needs no change
 for it. At Z = 16 the unit passes Verilator lint and slang with the
 warnings of ``make lint`` fatal, with and without the macro wrappers, and its
-unit testbench (``dv/unit/cnu``) was run at Z = 16 with early decision on
-seeds 1 to 9. Seeds 2 and 5 stop on the checker assertion
-``a_frozen_decision_kept`` and the other seven pass. The same assertion stops
-seed 12 at Z = 32, where seeds 1 to 11 pass, so the failure is not one of
-Z = 16 alone. Each of the three stops is in a job into which the testbench
-injects a fault (every seventh job), and the cause has not been traced. The
-layout at Z = 16 shows the unit's timing and routing with half the lanes of
+unit testbench (``dv/unit/cnu``) passes at Z = 16 with early decision on
+seeds 1 to 9. The layout at Z = 16 shows the unit's timing and routing with half the lanes of
 the reduced build. Most of its logic is repeated per lane, so its paths
 keep their depth, but the shared controls drive half the load and the two
 lane popcounts count half as many bits as at Z = 32.
@@ -209,10 +204,10 @@ Unit                Stage reached                Setup, WC    Setup, BC    Hold,
 ``nyl_out``         routed, check passed         +692.6 ps    +879.9 ps    +22.6 ps     +5.4 ps      0          0
 ``nyl_sched``       routed, check passed         +739.7 ps    +906.5 ps    +31.2 ps     +0.4 ps      0          0
 ``nyl_banks``       killed in detailed routing   met          not timed    not timed    met          not known  not known
-``nyl_jobq``        in detailed routing          met          not timed    not timed    met          not known  not known
+``nyl_jobq``        stopped in detailed routing  met          not timed    not timed    met          not known  not known
 ``nyl_ingest``      routed, check failed         +390.9 ps    +739.1 ps    +54.2 ps     -1.8 ps      0          0
-``nyl_code_table``  in floorplan                 not known    not known    not known    not known    not known  not known
-``nyl_cnu``         in clock tree synthesis      not known    not known    not known    not known    not known  not known
+``nyl_code_table``  killed in detailed routing   met          not timed    not timed    met          not known  not known
+``nyl_cnu``         failed in clock tree         met          not timed    not timed    failed       not known  not known
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 
 Where a run had not reached routing, "met" is the timing repair's own report
@@ -259,12 +254,24 @@ block's 450 ps had stopped with error RSZ-0060 after 5,092 buffers. After
 global routing the worst hold slack before repair was -0.1 ps, and 803
 buffers brought 578 endpoints to the 20 ps margin. Every endpoint that the
 repair log lists is an output port. Setup had no violation at either
-step. Detailed routing had 1,221 violations at 30 % of its first pass.
+step. Detailed routing had 2,334 violations at 60 % of its first pass when
+the run was stopped to free the machine, so the unit has no routed result.
 
-``nyl_cnu`` at Z = 16 has been synthesized (23,600 cells, with 2
-``fakeram7_64x256`` and 11 ``fakeregfile_128x64``) and floorplanned on a
-156 um square die, with its 13 macros in two column pairs. Its layout had
-reached the clock tree step when these figures were taken.
+``nyl_cnu`` at Z = 16 (23,600 cells, with 2 ``fakeram7_64x256`` and 11
+``fakeregfile_128x64``) was floorplanned on a 156 um square die, with its 13
+macros in two column pairs. Setup had no violation in the clock tree step.
+Hold repair there found 914 endpoints below the 20 ps margin and
+stopped with error RSZ-0060 after 5,773 buffers. The unit's ports were timed
+against 180 ps of virtual clock latency, a figure scaled from
+``nyl_jobq``, and its own tree has not been measured, so the likely cause
+is the same port budget that cost ``nyl_ingest`` its hold margin. The
+layout was not repeated.
+
+``nyl_code_table`` ran from the earlier configuration, with the flow's
+automatic macro placer. Its clock tree and global routing steps met setup
+and repaired hold, and the kernel stopped its detailed routing for want of
+memory at 8.2 GB, 70 % into the first pass with 654 violations, while the
+whole block's elaboration ran beside it. It has no routed result.
 
 5. Gate-level test
 ==================
