@@ -255,7 +255,7 @@ global routing the worst hold slack before repair was -0.1 ps, and 803
 buffers brought 578 endpoints to the 20 ps margin. Every endpoint that the
 repair log lists is an output port. Setup had no violation at either
 step. Detailed routing had 2,334 violations at 60 % of its first pass when
-the run was stopped to free the machine, so the unit has no routed result.
+the run was stopped, so the unit has no routed result.
 
 ``nyl_cnu`` at Z = 16 (23,600 cells, with 2 ``fakeram7_64x256`` and 11
 ``fakeregfile_128x64``) was floorplanned on a 156 um square die, with its 13
