@@ -1606,6 +1606,61 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_table.svh"
   `include "nyl_tb_tests_release.svh"
 
+  // Every test is called from a class task of its own. Verilator inlines
+  // package tasks into their caller, and one call site for every test made
+  // a single coroutine that took the C++ compiler over half an hour.
+  `define NYL_TEST_RUNNER(NAME, CALL) \
+    class nyl_run_``NAME; \
+      static task run(nyl_env env); \
+        CALL; \
+      endtask \
+    endclass
+
+  `NYL_TEST_RUNNER(smoke,          test_smoke(env))
+  `NYL_TEST_RUNNER(accept_low,     test_accept(env, 0))
+  `NYL_TEST_RUNNER(accept_mid,     test_accept(env, 1))
+  `NYL_TEST_RUNNER(accept_high,    test_accept(env, 2))
+  `NYL_TEST_RUNNER(corners,        test_corners(env))
+  `NYL_TEST_RUNNER(stop_positions, test_stop_positions(env))
+  `NYL_TEST_RUNNER(throughput,     test_throughput(env))
+  `NYL_TEST_RUNNER(reduced_smoke,  test_reduced_smoke(env))
+  `NYL_TEST_RUNNER(early_decision, test_early_decision(env))
+  `NYL_TEST_RUNNER(soft,           test_soft(env))
+  `NYL_TEST_RUNNER(fail_fast,      test_fail_fast(env))
+  `NYL_TEST_RUNNER(framing,        test_framing(env))
+  `NYL_TEST_RUNNER(abort,          test_abort(env))
+  `NYL_TEST_RUNNER(queues,         test_queues(env))
+  `NYL_TEST_RUNNER(reset,          test_reset(env))
+  `NYL_TEST_RUNNER(parity,         test_parity(env))
+  `NYL_TEST_RUNNER(soft_recovery,  test_soft_recovery(env))
+  `NYL_TEST_RUNNER(low_rate,       test_low_rate(env))
+  `NYL_TEST_RUNNER(soft_accept,    test_soft_accept(env))
+  `NYL_TEST_RUNNER(abort_traffic,  test_abort_traffic(env))
+  `NYL_TEST_RUNNER(code_writes,    test_code_writes(env))
+  `NYL_TEST_RUNNER(queue_traffic,  test_queue_traffic(env))
+  `NYL_TEST_RUNNER(reset_control,  test_reset_control(env))
+  `NYL_TEST_RUNNER(abort_output,   test_abort_output(env))
+  `NYL_TEST_RUNNER(slot0_write,    test_slot0_write(env))
+  `NYL_TEST_RUNNER(parity_load,    test_parity_load(env))
+  `NYL_TEST_RUNNER(limit_max,      test_limit_max(env))
+  `NYL_TEST_RUNNER(abort_flush,    test_abort_flush(env))
+  `NYL_TEST_RUNNER(bank_turn,      test_bank_turn(env))
+  `NYL_TEST_RUNNER(abort_offered,  test_abort_offered(env))
+  `NYL_TEST_RUNNER(abort_walk,     test_abort_walk(env))
+  `NYL_TEST_RUNNER(partial_walk,   test_partial_walk(env))
+  `NYL_TEST_RUNNER(walk_parity,    test_walk_parity(env))
+  `NYL_TEST_RUNNER(table_entries,  test_table_entries(env))
+  `NYL_TEST_RUNNER(probe_tid,      test_probe_tid(env))
+  `NYL_TEST_RUNNER(apb_reset,      test_apb_reset(env))
+  `NYL_TEST_RUNNER(code_limits,    test_code_limits(env))
+  `NYL_TEST_RUNNER(irq_causes,     test_irq_causes(env))
+  `NYL_TEST_RUNNER(full_queues,    test_full_queues(env))
+  `NYL_TEST_RUNNER(submit_rules,   test_submit_rules(env))
+  `NYL_TEST_RUNNER(bad_table,      test_bad_table(env))
+  `NYL_TEST_RUNNER(reset_apb,      test_reset_apb(env))
+
+  `undef NYL_TEST_RUNNER
+
   // ===========================================================================
   // Test selection
   // ===========================================================================
@@ -1621,48 +1676,48 @@ package nyl_tb_pkg;
 `endif
     env.begin_test();
     case (env.test_name)
-      "smoke":          test_smoke(env);
-      "accept_low":     test_accept(env, 0);
-      "accept_mid":     test_accept(env, 1);
-      "accept_high":    test_accept(env, 2);
-      "corners":        test_corners(env);
-      "stop_positions": test_stop_positions(env);
-      "throughput":     test_throughput(env);
-      "reduced_smoke":  test_reduced_smoke(env);
-      "early_decision": test_early_decision(env);
-      "soft":           test_soft(env);
-      "fail_fast":      test_fail_fast(env);
-      "framing":        test_framing(env);
-      "abort":          test_abort(env);
-      "queues":         test_queues(env);
-      "reset":          test_reset(env);
-      "parity":         test_parity(env);
-      "soft_recovery":  test_soft_recovery(env);
-      "low_rate":       test_low_rate(env);
-      "soft_accept":    test_soft_accept(env);
-      "abort_traffic":  test_abort_traffic(env);
-      "code_writes":    test_code_writes(env);
-      "queue_traffic":  test_queue_traffic(env);
-      "reset_control":  test_reset_control(env);
-      "abort_output":   test_abort_output(env);
-      "slot0_write":    test_slot0_write(env);
-      "parity_load":    test_parity_load(env);
-      "limit_max":      test_limit_max(env);
-      "abort_flush":    test_abort_flush(env);
-      "bank_turn":      test_bank_turn(env);
-      "abort_offered":  test_abort_offered(env);
-      "abort_walk":     test_abort_walk(env);
-      "partial_walk":   test_partial_walk(env);
-      "walk_parity":    test_walk_parity(env);
-      "table_entries":  test_table_entries(env);
-      "probe_tid":      test_probe_tid(env);
-      "apb_reset":      test_apb_reset(env);
-      "code_limits":    test_code_limits(env);
-      "irq_causes":     test_irq_causes(env);
-      "full_queues":    test_full_queues(env);
-      "submit_rules":   test_submit_rules(env);
-      "bad_table":      test_bad_table(env);
-      "reset_apb":      test_reset_apb(env);
+      "smoke":          nyl_run_smoke::run(env);
+      "accept_low":     nyl_run_accept_low::run(env);
+      "accept_mid":     nyl_run_accept_mid::run(env);
+      "accept_high":    nyl_run_accept_high::run(env);
+      "corners":        nyl_run_corners::run(env);
+      "stop_positions": nyl_run_stop_positions::run(env);
+      "throughput":     nyl_run_throughput::run(env);
+      "reduced_smoke":  nyl_run_reduced_smoke::run(env);
+      "early_decision": nyl_run_early_decision::run(env);
+      "soft":           nyl_run_soft::run(env);
+      "fail_fast":      nyl_run_fail_fast::run(env);
+      "framing":        nyl_run_framing::run(env);
+      "abort":          nyl_run_abort::run(env);
+      "queues":         nyl_run_queues::run(env);
+      "reset":          nyl_run_reset::run(env);
+      "parity":         nyl_run_parity::run(env);
+      "soft_recovery":  nyl_run_soft_recovery::run(env);
+      "low_rate":       nyl_run_low_rate::run(env);
+      "soft_accept":    nyl_run_soft_accept::run(env);
+      "abort_traffic":  nyl_run_abort_traffic::run(env);
+      "code_writes":    nyl_run_code_writes::run(env);
+      "queue_traffic":  nyl_run_queue_traffic::run(env);
+      "reset_control":  nyl_run_reset_control::run(env);
+      "abort_output":   nyl_run_abort_output::run(env);
+      "slot0_write":    nyl_run_slot0_write::run(env);
+      "parity_load":    nyl_run_parity_load::run(env);
+      "limit_max":      nyl_run_limit_max::run(env);
+      "abort_flush":    nyl_run_abort_flush::run(env);
+      "bank_turn":      nyl_run_bank_turn::run(env);
+      "abort_offered":  nyl_run_abort_offered::run(env);
+      "abort_walk":     nyl_run_abort_walk::run(env);
+      "partial_walk":   nyl_run_partial_walk::run(env);
+      "walk_parity":    nyl_run_walk_parity::run(env);
+      "table_entries":  nyl_run_table_entries::run(env);
+      "probe_tid":      nyl_run_probe_tid::run(env);
+      "apb_reset":      nyl_run_apb_reset::run(env);
+      "code_limits":    nyl_run_code_limits::run(env);
+      "irq_causes":     nyl_run_irq_causes::run(env);
+      "full_queues":    nyl_run_full_queues::run(env);
+      "submit_rules":   nyl_run_submit_rules::run(env);
+      "bad_table":      nyl_run_bad_table::run(env);
+      "reset_apb":      nyl_run_reset_apb::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
