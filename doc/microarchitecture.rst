@@ -496,6 +496,10 @@ forms Rnew and Pnew, reports flips, shifts back by the same shift and commits
 the posterior lanes through ``core_banks_wr_*`` and the sign lanes to the sign
 memory. It retires every slot to the scoreboard at ``w5``. A write of a layer
 after a stop verdict is squashed: it still retires, but writes nothing.
+A write whose Q FIFO word fails parity at ``w1`` is dropped in the same way,
+because its lanes are corrupt and could change a frozen lane. A parity error
+in the read pass is not held back like this, since it reaches the record of
+the whole layer, and the job ends PARITY_ERROR with no payload either way.
 
 The old record is not used, and its parity not checked, for ``fresh``
 operations. The magnitude memory arbiter gives the per-layer read priority

@@ -433,10 +433,15 @@ module nyl_cnu
   logic   valid_w3;
   logic   valid_w4;
   logic   valid_w5;
+  logic   perr_fifo_w1;
   entry_t entry_w1;
   entry_t entry_w2;
   entry_t entry_w3;
   entry_t entry_w4;
+  logic   corrupt_w2;
+  logic   corrupt_w3;
+  logic   corrupt_w4;
+  logic   corrupt_w5;
 
   assign entry_w1 = fifo_rd_word.entry;
 
@@ -453,6 +458,22 @@ module nyl_cnu
       valid_w3 <= valid_w2;
       valid_w4 <= valid_w3;
       valid_w5 <= valid_w4;
+    end
+  end
+
+  // An operation whose Q FIFO word failed parity at w1 still retires at w5 but
+  // writes neither the banks nor the sign memory, because its lanes are corrupt
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrupt_w2 <= 1'b0;
+      corrupt_w3 <= 1'b0;
+      corrupt_w4 <= 1'b0;
+      corrupt_w5 <= 1'b0;
+    end else begin
+      corrupt_w2 <= perr_fifo_w1;
+      corrupt_w3 <= corrupt_w2;
+      corrupt_w4 <= corrupt_w3;
+      corrupt_w5 <= corrupt_w4;
     end
   end
 
@@ -557,7 +578,7 @@ module nyl_cnu
 
   assign squash_w5 = (stop_q && (entry_w5.seq != stop_seq_q)) ||
       (verdict_stop && (entry_w5.seq != term_verdict.seq));
-  assign commit_w5 = valid_w5 && !entry_w5.void_op && !squash_w5;
+  assign commit_w5 = valid_w5 && !entry_w5.void_op && !squash_w5 && !corrupt_w5;
 
   // ===========================================================================
   // Commit (w5)
@@ -579,7 +600,6 @@ module nyl_cnu
   logic perr_post_s1;
   logic perr_mag_s3;
   logic perr_sign_s4;
-  logic perr_fifo_w1;
 
   assign perr_post_s1 = valid_s1 && !op_s1.void_op && banks_core_rd_perr;
   assign perr_mag_s3  = mag_read_s3 && mag_rd_perr;

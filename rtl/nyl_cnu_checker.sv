@@ -46,6 +46,7 @@ module nyl_cnu_checker
     input logic           [EdgeW-1:0] sign_wr_addr,
     input logic           [      1:0] ready_fill_q,
     input logic                       valid_w1,
+    input logic                       perr_fifo_w1,
     input logic                       slot_w1,
     input logic                       last_w1,
     input logic                       valid_w5,
@@ -154,6 +155,12 @@ module nyl_cnu_checker
 
   a_retire_at_w5 :
   assert property (@(posedge clk) disable iff (!rst_n) cnu_sched_retire_valid == valid_w5);
+
+  a_corrupt_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) perr_fifo_w1 |-> ##4 cnu_sched_retire_valid);
+
+  a_corrupt_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) perr_fifo_w1 |-> ##4 !core_banks_wr_en);
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -286,6 +293,7 @@ bind nyl_cnu nyl_cnu_checker #(
     .sign_wr_addr          (entry_w5.edge_index),
     .ready_fill_q          (ready_fill_q),
     .valid_w1              (valid_w1),
+    .perr_fifo_w1          (perr_fifo_w1),
     .slot_w1               (entry_w1.seq[0]),
     .last_w1               (entry_w1.last),
     .valid_w5              (valid_w5),

@@ -151,6 +151,8 @@ module nyl_cnu_tb
   bit             perr_seen;
   nyl_mem_e       perr_expected;
   int             fault_pending;
+  int             corrupt_visit;
+  int             corrupt_edge;
   int             sign_fault_edge;
   bit             verbose;
   int             pause_left;
@@ -222,6 +224,8 @@ module nyl_cnu_tb
     perr_seen     = 1'b0;
     perr_expected = MemNone;
     fault_pending = -1;
+    corrupt_visit = -1;
+    corrupt_edge  = -1;
     pause_left    = 0;
     pop_at.delete();
     layer_popped_at.delete();
@@ -393,6 +397,19 @@ module nyl_cnu_tb
     fault_pending = -1;
   endtask
 
+  // The flush empties the Q FIFO, so the operation issued n-th in a job owns
+  // slot n modulo the depth. The corrupt word is the latest one in the slot.
+  function automatic void corrupt_fifo_word(int slot);
+    int index;
+    index = next_op - 1 - ((next_op - 1 - slot) % int'(QFifoDepth));
+    if (next_op - 1 < slot) begin
+      fail($sformatf("Q FIFO slot %0d corrupted before it was written", slot));
+    end else begin
+      corrupt_visit = op_visit[index];
+      corrupt_edge  = int'(ops[index].position);
+    end
+  endfunction
+
   // ===========================================================================
   // Output checks
   // ===========================================================================
@@ -421,6 +438,7 @@ module nyl_cnu_tb
       if (job.fault == FaultFifo && visit == job.fault_visit) begin
         // The Q FIFO entry written in the previous cycle is not popped yet
         fault_pending = (int'(u_dut.fifo_wr_ptr_q) + int'(QFifoDepth) - 1) % int'(QFifoDepth);
+        corrupt_fifo_word(fault_pending);
       end
       if (cnu_term_check_id.seq !== SeqW'(visit) ||
           cnu_term_check_id.layer !== RowW'(visits[visit].layer) ||
@@ -479,6 +497,10 @@ module nyl_cnu_tb
       j      = retire_edge_at[now];
       write  = visits[visit].writes[j];
       commit = !retire_void_at[now] && !(stop_cycle <= now && visit > stop_visit);
+
+      // A write whose Q FIFO word failed parity retires without committing
+      if (visit == corrupt_visit && j == corrupt_edge) commit = 1'b0;
+
       if (cnu_sched_retire_column !== ColW'(write.column)) begin
         fail($sformatf("retire column %0d, expected %0d", cnu_sched_retire_column, write.column));
       end
