@@ -31,29 +31,22 @@ pnr_lanes = $(or $(PNR_LANES_$(1)),$(call build_lanes,$(call pnr_build,$(1))))
 pnr_ed    = $(call build_ed,$(call pnr_build,$(1)))
 pnr_soft  = $(call build_soft,$(call pnr_build,$(1)))
 
-# One layout flow invocation and its flow folders: work folder, unit; work
-# folder, kind, unit
-pnr_flow = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+# One flow invocation: work folder, unit, lanes, early decision, soft input
+flow_run = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
              -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(SYN_CONFIG) \
              WORK_HOME=$(1) \
              NYL_RTL=$(ROOT)/rtl \
              NYL_UNIT=$(2) \
-             NYL_LANES=$(call pnr_lanes,$(2)) \
-             NYL_ED=$(call pnr_ed,$(2)) \
-             NYL_SOFT=$(call pnr_soft,$(2))
-pnr_dir  = $(1)/$(2)/asap7/$(3)/lanes$(call pnr_lanes,$(3))_ed$(call pnr_ed,$(3))_soft$(call pnr_soft,$(3))
+             NYL_LANES=$(3) \
+             NYL_ED=$(4) \
+             NYL_SOFT=$(5)
 
-# One flow invocation: work folder, unit, build
-syn_flow = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
-             -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(SYN_CONFIG) \
-             WORK_HOME=$(1) \
-             NYL_RTL=$(ROOT)/rtl \
-             NYL_UNIT=$(2) \
-             NYL_LANES=$(call build_lanes,$(3)) \
-             NYL_ED=$(call build_ed,$(3)) \
-             NYL_SOFT=$(call build_soft,$(3))
+# The same for a layout unit (work folder, unit) and for a build (work
+# folder, unit, build), with the flow folders of each
+pnr_flow = $(call flow_run,$(1),$(2),$(call pnr_lanes,$(2)),$(call pnr_ed,$(2)),$(call pnr_soft,$(2)))
+pnr_dir  = $(1)/$(2)/asap7/$(3)/lanes$(call pnr_lanes,$(3))_ed$(call pnr_ed,$(3))_soft$(call pnr_soft,$(3))
+syn_flow = $(call flow_run,$(1),$(2),$(call build_lanes,$(3)),$(call build_ed,$(3)),$(call build_soft,$(3)))
 
 # Flow folders of one run: work folder, kind, unit, build
 syn_dir = $(1)/$(2)/asap7/$(3)/lanes$(call build_lanes,$(4))_ed$(call build_ed,$(4))_soft$(call build_soft,$(4))

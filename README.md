@@ -162,6 +162,7 @@ fails, or a weakness found in review, with its reason.
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
 | Repeated columns not checked end to end | The interface specification admits a row that repeats a column and states its outcome, and the scheduler proof and unit test check its read-after-write order and issue cycles. The reference model refuses such a table, so no top-level test decodes one against the model. |
 | Unwritten code table entries can decode wrongly | An entry that firmware never wrote holds random data. Bad parity or a column or shift out of range ends the job PARITY_ERROR, but an in-range entry with good parity decodes another code, and only the zero syndrome and the CRC guard its pass flag. The scheduler checks the column but not the shift of copy A, because it has no lane count, so a copy A shift of Z or more that copy B does not share is taken modulo Z. |
+| Writes after a read-pass parity error | An operation whose Q FIFO word fails parity writes nothing, but a parity error in the posterior, sign or magnitude read of the read pass corrupts the layer's record, and the write pass of that layer can still commit lanes computed from it before the job stops. The job ends PARITY_ERROR and sends no frame, so no payload is affected, and the bank is loaded afresh for the next codeword. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
