@@ -218,7 +218,10 @@ repaired to the 20 ps margin.
 time. ``nyl_out`` has 3,048 cells and 413.9 um2 after routing, in 1,078 s.
 ``nyl_sched`` has 7,592 cells and 907.9 um2 after routing, in 2,997 s. Its
 hold slack at BC is the thinnest of the passing units, on a path from a flop
-straight to an output port.
+straight to an output port. That run laid out the scheduler with one
+scoreboard bit per column. A layout with the column counts (13,816 cells
+after synthesis) had 3,618 violations after its first detailed routing pass
+and had not finished when these figures were taken.
 
 ``nyl_ingest`` has 10,716 cells and 1,199.4 um2 after routing, in 4,657 s.
 It missed hold at BC by 1.8 ps, and by 0.7 ps on a second path, each from a
