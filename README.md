@@ -68,11 +68,12 @@ completion record per job in an in-order completion queue.
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
-The checks were last timed one by one on a clean clone, on eight cores
-shared with other builds: `make lint` 12 s, `make elab` 293 s, `make test`
-967 s, `make formal` 1,312 s, `make mutants` 1,185 s (these two at the same
-time) and `make coverage` 1,634 s. CI runs the proofs beside coverage. The
-whole run is well over the half hour that CI aims at.
+The checks were last timed one by one on clean clones of the final sources,
+on eight cores shared with other builds: `make lint` 36 s, `make elab` 643 s
+(on the sources before the last test and check node changes), `make test`
+1,234 s (85 runs) and `make formal` 872 s beside `make coverage`. `make
+mutants` was not timed on these sources. CI runs the proofs beside coverage.
+The whole run is well over the half hour that CI aims at.
 
 | Target | What it runs |
 | --- | --- |
@@ -166,7 +167,7 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI takes longer than half an hour | `make coverage` runs the whole top-level list again on instrumented builds, and `make mutants` builds a copy of the RTL per mutant. The last CI run before the tests of this release took 2,734 s, and CITIME. Sharing the top-level runs between `make test` and `make coverage` would remove most of the repeat. |
+| CI takes longer than half an hour | `make coverage` runs the whole top-level list again on instrumented builds, and `make mutants` builds a copy of the RTL per mutant. The last CI run before the tests of this release took 2,734 s, and this release adds 26 top-level runs and a longer scheduler proof. Sharing the top-level runs between `make test` and `make coverage` would remove most of the repeat. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Companion blocks not built | The read-threshold tracking engine and the cross-die XOR parity rebuild engine are separate blocks, each usable alone, and are not part of this repository. |
