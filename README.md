@@ -145,7 +145,7 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
 | Layout of `nyl_sched` with one scoreboard bit per column, same figures | 7,592 cells, 907.9 um2, +739.7, +906.5, +31.2, +0.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | Layout of `nyl_ingest` (Z = 32), same figures | 10,716 cells, 1,199.4 um2, +390.9, +739.1, +54.2, -1.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
-| Reduced build netlist (103,478 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
+| Reduced build netlist (103,478 cells, sources before the Q FIFO parity write drop) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, `reduced_smoke` seed 31 (76 jobs) with port checks against the reference model | passes (66 SUCCESS, 2 CRC_FAIL, 8 LIMIT in 29,635 cycles) | passes | `make gls` (`gls-decode`) |
 
 ## Known issues
