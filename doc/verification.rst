@@ -990,40 +990,38 @@ Unit testbench builds and runs                   14 min
 4.5 Coverage results
 --------------------
 
-The figures below were measured with ``make coverage`` on a clean clone over
-the runs of ``dv/tests/ci.list`` and the unit tests. The run
-``reduced abort_offered 73``, listed as a known failure, was left out. Both
-figures are above the 90 % target, and all 65 cover points of the testbench
-were hit. The points not hit are the ``return`` arms described in 4.1, the
-arm of ``nyl_ingest`` in which a discard armed between frames meets a
-one-beat frame (its first beat is also its TLAST beat), and the default arm
-of the frame state, which is excluded.
+The figures below were measured with ``make coverage`` on a clean clone of
+the final sources over the runs of ``dv/tests/ci.list`` and the unit tests.
+Both figures are above the 90 % target, and all 65 cover points of the
+testbench were hit. The points not hit are the saturation arms of the
+``nyl_cnu_read`` and ``nyl_cnu_write`` adders and the ``return`` arms of
+``nyl_sched`` described in 4.1.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded
 ======================  ==========  =======  ==========  =======  ========
 ``nyl_banks.sv``        44/44       100.0    39/39       100.0    0
-``nyl_cnu.sv``          36/36       100.0    77/77       100.0    0
+``nyl_cnu.sv``          35/35       100.0    86/86       100.0    0
 ``nyl_cnu_read.sv``     15/16       93.8     32/34       94.1     0
 ``nyl_cnu_write.sv``    13/14       92.9     19/21       90.5     0
 ``nyl_code_table.sv``   1/1         100.0    0/0         100.0    0
 ``nyl_core.sv``         1/1         100.0    0/0         100.0    0
 ``nyl_crc32.sv``        14/14       100.0    9/9         100.0    9
 ``nyl_edec.sv``         4/4         100.0    5/5         100.0    0
-``nyl_ingest.sv``       65/65       100.0    138/139     99.3     1
+``nyl_ingest.sv``       65/65       100.0    139/139     100.0    1
 ``nyl_ingest_walk.sv``  35/35       100.0    73/73       100.0    0
 ``nyl_jobq.sv``         82/82       100.0    109/109     100.0    0
-``nyl_jobq_queue.sv``   17/17       100.0    43/43       100.0    0
+``nyl_jobq_queue.sv``   18/18       100.0    45/45       100.0    0
 ``nyl_out.sv``          53/53       100.0    98/98       100.0    1
 ``nyl_popcount.sv``     18/18       100.0    10/10       100.0    2
 ``nyl_ram_1p.sv``       12/12       100.0    10/10       100.0    2
-``nyl_ram_1r1w.sv``     24/24       100.0    28/28       100.0    0
+``nyl_ram_1r1w.sv``     28/28       100.0    44/44       100.0    0
 ``nyl_ram_parity.sv``   2/2         100.0    0/0         100.0    0
 ``nyl_rst_sync.sv``     1/1         100.0    2/2         100.0    0
-``nyl_sched.sv``        48/48       100.0    91/95       95.8     2
+``nyl_sched.sv``        49/49       100.0    93/97       95.9     2
 ``nyl_shift.sv``        7/7         100.0    11/11       100.0    0
 ``nyl_term.sv``         40/40       100.0    70/70       100.0    0
-Total                   532/534     99.6     864/873     99.0     17
+Total                   537/539     99.6     894/902     99.1     17
 ======================  ==========  =======  ==========  =======  ========
 
 5. Running
