@@ -69,8 +69,8 @@ completion record per job in an in-order completion queue.
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
 The checks were last timed one by one on clean clones of the final sources,
-on eight cores shared with other builds: `make lint` 36 s, `make elab` 643 s
-(on the sources before the last test and check node changes), `make test`
+on eight cores shared with other builds: `make lint` 36 s, `make elab` 289 s,
+`make test`
 1,234 s (85 runs) and `make formal` 872 s beside `make coverage` 1,777 s. `make
 mutants` was not timed on these sources. CI runs the proofs beside coverage.
 The whole run is well over the half hour that CI aims at.
