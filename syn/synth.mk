@@ -127,20 +127,31 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
 # Gate-level simulation
 # =============================================================================
 
-# The reduced build's netlist is simulated four times. Icarus starts every
-# flop unknown and, under NYL_MACRO_X_START, every macro word too. It runs the
-# reset and register test, then the same test with one decode added, and that
-# decode again with the macros started random as in the RTL builds. Verilator
-# runs one decode test of the top-level testbench, with checks at the ports
-# only. Every run fails on an unknown control output, a mismatch or a
-# time-out. The expected ID value is read from the register table of the
-# interface specification.
+# The reduced build's netlist is simulated three times in Icarus and under a
+# list of top-level tests in Verilator. Icarus starts every flop unknown and,
+# under NYL_MACRO_X_START, every macro word too. It runs the reset and register
+# test, then the same test with one decode added, and that decode again with
+# the macros started random as in the RTL builds. Verilator runs the tests of
+# GLS_TESTS one after another, with checks at the ports only. Every run fails
+# on an unknown control output, a mismatch or a time-out. The expected ID value
+# is read from the register table of the interface specification.
 GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/\1/p' \
                  $(ROOT)/doc/interface.rst)
-GLS_TEST    := reduced_smoke
-GLS_SEED    := 31
 GLS_CODE    := $(ROOT)/dv/tests/cases/small.code
 GLS_TIMEOUT ?= 5400
+
+# Top-level tests that read no probe and inject no fault, each as test:seed
+# with the seed of its reduced run in the CI list
+GLS_TESTS   := reduced_smoke:31 \
+               stop_positions:32 \
+               framing:35 \
+               queues:36 \
+               abort:33 \
+               reset:34 \
+               soft:37 \
+               soft_recovery:39 \
+               corners:81 \
+               early_decision:84
 
 .PHONY: gls gls-netlist gls-icarus-x gls-icarus-random gls-reset gls-x-decode \
         gls-random-decode gls-decode
@@ -189,15 +200,27 @@ gls-x-decode: gls-icarus-x
 	$(call gls_icarus_run,x,x_decode.log,+DECODE +CODE=$(GLS_CODE))
 	grep -q "^GLS PASS" $(GLS_WORK)/x_decode.log
 
-# The last result line decides, as in the test lists
+# Every test runs, and the target fails at the end if any of them failed. The
+# last result line of a log decides, as in the test lists.
 gls-decode: gls-netlist
 	$(MAKE) --no-print-directory -C $(ROOT) $(SIM_DIR)/gls/Vnyl_tb SIM_NETLIST=$(GLS_NET)
-	cd $(ROOT) && timeout $(GLS_TIMEOUT) stdbuf -oL $(SIM_DIR)/gls/Vnyl_tb +TEST=$(GLS_TEST) \
-	  +SEED=$(GLS_SEED) +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) \
-	  +CASES=$(ROOT)/dv/tests/cases > $(GLS_WORK)/decode.log 2>&1 \
-	  || { tail -n 40 $(GLS_WORK)/decode.log; exit 1; }
-	tail -n 20 $(GLS_WORK)/decode.log
-	test "$$(grep -E '^TEST (PASSED|FAILED)' $(GLS_WORK)/decode.log | tail -n 1)" = "TEST PASSED"
+	failed=""; \
+	for run in $(GLS_TESTS); do \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(GLS_WORK)/decode_$${test}_$$seed.log; \
+	  start=$$(date +%s); \
+	  if (cd $(ROOT) && timeout $(GLS_TIMEOUT) stdbuf -oL $(SIM_DIR)/gls/Vnyl_tb +TEST=$$test \
+	        +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	        +CASES=$(ROOT)/dv/tests/cases > $$log 2>&1) \
+	     && test "$$(grep -E '^TEST (PASSED|FAILED)' $$log | tail -n 1)" = "TEST PASSED"; then \
+	    result=pass; \
+	  else \
+	    result=FAIL; failed="$$failed $$test"; tail -n 20 $$log; \
+	  fi; \
+	  printf '%-16s %4s %6s s  %-4s  %s\n' $$test $$seed $$(( $$(date +%s) - start )) $$result \
+	    "$$(grep -E '^\[[0-9]+\] [0-9]+ jobs completed' $$log | tail -n 1 || true)"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gls-decode: failed:$$failed"; exit 1; fi; \
+	echo "gls-decode: $(words $(GLS_TESTS)) tests passed"
 
 # =============================================================================
 # Timing and summary script

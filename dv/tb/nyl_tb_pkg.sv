@@ -1665,11 +1665,23 @@ package nyl_tb_pkg;
   // Test selection
   // ===========================================================================
 
+`ifdef NYL_NETLIST
+  // Tests that read no probe and inject no fault
+  function automatic bit port_test(string name);
+    case (name)
+      "reduced_smoke", "corners", "stop_positions", "early_decision", "soft", "soft_recovery",
+      "framing", "abort", "queues", "reset":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+`endif
+
   task automatic run_test(nyl_env env);
 `ifdef NYL_NETLIST
     // A netlist has no probes or fault hooks, so only tests that check at the
     // ports alone may run on it
-    if (env.test_name != "reduced_smoke") begin
+    if (!port_test(env.test_name)) begin
       fail($sformatf("test %s needs the RTL build", env.test_name));
       return;
     end
