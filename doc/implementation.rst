@@ -31,7 +31,7 @@ Target           Run
 ``make synth``   Synthesis and static timing of ``nyl_top`` at full size
 ``make pnr``     Layout of every unit in turn, from synthesis to routing
 ``make pnr-U``   Layout of unit ``U`` alone
-``make gls``     Gate-level test of the reduced build's netlist in Icarus
+``make gls``     Gate-level test of the reduced build's netlist
 ===============  ==========================================================
 
 2. Constraints
@@ -282,8 +282,8 @@ whole block's elaboration ran beside it. It has no routed result.
 ``make gls`` synthesizes the reduced build (Z = 32, early decision and soft
 input) with the flow's Yosys step and simulates its netlist
 (``1_2_yosys.v``) with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``)
-and the behavioural macro models of ``dv/macros``. The netlist has 103,478
-cells: 103,408 standard cells, of which 12,471 are flops (5,769 with
+and the behavioural macro models of ``dv/macros``. The netlist has 102,578
+cells: 102,508 standard cells, of which 12,475 are flops (5,773 with
 asynchronous reset), and 70 macros (67 ``fakeregfile_128x64`` and 3
 ``fakeram7_64x256``). The simulations are zero-delay, and the specify blocks
 of the cell models are ignored.
@@ -297,7 +297,7 @@ Target                   Simulator  Start state                             Test
 ``gls-reset``            Icarus     Every flop and macro word unknown       Reset and registers
 ``gls-x-decode``         Icarus     Every flop and macro word unknown       Reset, registers, one job
 ``gls-random-decode``    Icarus     Flops unknown, macro words random       Reset, registers, one job
-``gls-decode``           Verilator  Flops and macro words random            ``reduced_smoke``, seed 31
+``gls-decode``           Verilator  Flops and macro words random            Ten top-level tests
 =======================  =========  ======================================  ===========================
 
 Every run fails on an unknown control output, a mismatch against its
@@ -348,8 +348,51 @@ bound. Everything the testbench checks at the ports stays, which includes
 the payload, the completion records, the status, the iteration and
 unsatisfied-check counts against the reference model, the register reads,
 the output stream rules and the reset values. A test that reads the probes
-or injects faults cannot run on a netlist, so this build accepts only
-``reduced_smoke`` and fails any other test. The RTL builds are unchanged.
+or injects faults cannot run on a netlist, so this build accepts only the
+tests that do neither and fails any other test. The RTL builds are unchanged.
+
+The tests that ``gls-decode`` runs are given in the table below. They are
+the reduced runs of the CI list that read no probe and inject no fault, with
+the same seeds, and they are listed in ``GLS_TESTS`` of ``syn/synth.mk``.
+Each runs with ``+verilator+rand+reset+2``, so every flop and macro word
+starts random. Every test of the list runs, and the target fails when any
+run fails, times out or does not end with ``TEST PASSED``.
+
+==================  ====  =====================================================
+Test                Seed  Reached at the ports
+==================  ====  =====================================================
+``reduced_smoke``   31    Identity registers, both small codes at three error
+                          rates, crafted CRC failures, limit zero
+``stop_positions``  32    Convergence at each layer position, limit stops,
+                          aborts at random times
+``framing``         35    Missing, stale, unknown, duplicate and wrong-length
+                          frames, fences, TID on the first beat only
+``queues``          36    Full job and completion queues, refused submits,
+                          features, locked code slots, header ranges, access
+                          faults
+``abort``           33    Abort in every job state, late aborts, abort-all,
+                          aborts that find nothing
+``reset``           34    Reset during loading, decoding and output, reset
+                          values, reload
+``soft``            37    Failed hard reads read again with two and three
+                          planes
+``soft_recovery``   39    Failed hard reads recovered by three-plane reads
+``corners``         81    Zero LLR table, clean codewords, saturation, every
+                          offset, limits zero to three
+``early_decision``  84    Early decision against the same codewords without,
+                          write counters against the model
+==================  ====  =====================================================
+
+Most other tests of the CI list cannot run on a netlist. ``parity``,
+``parity_load``, ``walk_parity`` and ``table_entries`` inject faults into
+the memories. ``abort_traffic``, ``code_writes``, ``queue_traffic``,
+``reset_control``, ``abort_output``, ``slot0_write``, ``abort_flush``,
+``bank_turn``, ``abort_offered``, ``abort_walk``, ``irq_causes``,
+``full_queues``, ``submit_rules``, ``fail_fast`` and ``throughput`` time
+their steps or judge their results from the hand-over probes. A few tests
+that read no probe (for example ``code_limits``, ``bad_table`` and
+``apb_reset``) are left out to keep the runs short, and the netlist build
+refuses them until they are added to its list.
 
 Verilator compiles the platform's combinational cells as they are, but the
 outputs of its flop primitives change within the clock edge, so the macro
@@ -359,36 +402,50 @@ cells that the netlist uses (``DFFHQx4_ASAP7_75t_R`` and
 ``DFFASRHQNx1_ASAP7_75t_R``) with the models of ``dv/gls/nyl_gls_flops.sv``,
 written from their Liberty functions, and fails on any other flop, latch or
 clock gate cell. Icarus keeps the platform models. The build compiles the
-C++ without optimization, because the netlist gives about 51 MB of it (173
+C++ without optimization, because the netlist gives about 57 MB of it (173
 MB with the platform's flops, which took 19 minutes and 3.4 GB to build).
 
 5.3 Results
 -----------
 
-The results are given in the table below. They were taken on the sources
-before the check node unit dropped the writes of an operation whose Q FIFO
-word fails parity. Wall times
-were taken on the shared machine with other jobs running, and those of the
-Icarus runs include the compile.
+The results of one ``make gls`` are given in the table below. They were
+taken on the current sources. Wall times were taken on the shared machine
+with other jobs running, and those of the Icarus runs include the compile.
+The peak memory of the Icarus runs is that of the whole ``make gls``.
 
 =====================================  ==========================  ==========  ===========
 Step                                   Result                      Wall time   Peak memory
 =====================================  ==========================  ==========  ===========
-Synthesis of the reduced build         103,478 cells               not timed   0.5 GB
-``gls-reset``                          Pass, 202 ns simulated      51 s        1.0 GB
-``gls-x-decode``                       Pass, 1,297 ns simulated    not timed   1.0 GB
-``gls-random-decode``                  Pass, 1,297 ns simulated    71 s        1.0 GB
-Verilator build of ``gls``             No warning                  7 min 32 s  1.8 GB
-``gls-decode``                         Pass, 77 us simulated       16 to 22 s  13 MB
+Synthesis of the reduced build         102,578 cells               7 min 22 s  0.6 GB
+``gls-reset``                          Pass, 202 ns simulated      34 s        1.2 GB
+``gls-x-decode``                       Pass, 1,297 ns simulated    52 s        1.2 GB
+``gls-random-decode``                  Pass, 1,297 ns simulated    70 s        1.2 GB
+Verilator build of ``gls``             No warning                  4 min 37 s  1.9 GB
+``gls-decode``                         10 of 10 tests pass         101 s
 =====================================  ==========================  ==========  ===========
 
-In ``gls-decode`` all 76 jobs of ``reduced_smoke`` complete (66 ``SUCCESS``,
-2 ``CRC_FAIL``, 8 ``LIMIT``) in 29,635 cycles, with the same completion
-records in the same order as the reduced RTL build with the same seed. The
-cycle numbers differ. The netlist build starts fewer testbench processes,
-which is expected to change the random pacing drawn for the same seed, but
-this was not traced further. A whole ``make gls`` with the netlist and the
-Verilator build up to date took 2 min 39 s.
+The runs of ``gls-decode`` are given in the table below. Every run ended
+with ``TEST PASSED`` and no error. Jobs are the jobs completed, as the
+testbench counts them at the end of the test.
+
+==================  ====  ====  ================================================  ======  =========
+Test                Seed  Jobs  Status                                            Cycles  Wall time
+==================  ====  ====  ================================================  ======  =========
+``reduced_smoke``   31    76    66 ``SUCCESS``, 2 ``CRC_FAIL``, 8 ``LIMIT``       29,635  18 s
+``stop_positions``  32    104   32 ``SUCCESS``, 40 ``LIMIT``, 32 ``ABORTED``      19,880  13 s
+``framing``         35    36    26 ``SUCCESS``, 1 ``ABORTED``, 9 ``INPUT_ERROR``  6,391   4 s
+``queues``          36    57    57 ``SUCCESS``                                    13,966  9 s
+``abort``           33    42    27 ``SUCCESS``, 2 ``LIMIT``, 13 ``ABORTED``       10,976  7 s
+``reset``           34    16    16 ``SUCCESS``                                    7,422   5 s
+``soft``            37    60    35 ``SUCCESS``, 25 ``LIMIT``                      34,921  23 s
+``soft_recovery``   39    12    6 ``SUCCESS``, 6 ``STALL``                        6,902   5 s
+``corners``         81    24    13 ``SUCCESS``, 1 ``CRC_FAIL``, 10 ``LIMIT``      10,670  7 s
+``early_decision``  84    52    43 ``SUCCESS``, 9 ``LIMIT``                       16,609  10 s
+==================  ====  ====  ================================================  ======  =========
+
+The runs were not compared with RTL runs of the same seeds record by
+record. A whole ``make gls`` with the netlist and the Verilator build up to
+date took 4 min 18 s.
 
 In ``gls-reset`` every control output is known from the end of reset and
 every register read matches. While the block is idle only ``m_axis_tdata``
@@ -411,6 +468,6 @@ into the input control, so ``s_axis_tready`` stayed unknown after reset. The
 job queue descriptors are now reset.
 
 Not covered at gate level: timing (no delays are annotated), the routed
-netlists, the default and other builds, soft input in the Icarus test, every
-top-level test other than ``reduced_smoke``, and the assertions of the
-bound checkers.
+netlists, the default and other builds, soft input in the Icarus test, the
+top-level tests that read the probes or inject faults, and the assertions of
+the bound checkers.

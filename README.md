@@ -90,7 +90,7 @@ The whole run is well over the half hour that CI aims at.
 | `make ed-measure`, `make ed-fer` | Early-decision write cut and frame error rates on the reference model, outside CI |
 | `make synth` | Full-size synthesis and static timing with the OpenROAD flow on ASAP7, outside CI |
 | `make pnr` | Layout of every unit in turn from one config and SDC, outside CI |
-| `make gls` | The reduced build's synthesized netlist in Icarus from an unknown state (reset, registers and one decode) and under the top-level testbench in Verilator (`reduced_smoke`), outside CI |
+| `make gls` | The reduced build's synthesized netlist in Icarus from an unknown state (reset, registers and one decode) and under ten top-level tests in Verilator (`reduced_smoke`, `stop_positions`, `framing`, `queues`, `abort`, `reset`, `soft`, `soft_recovery`, `corners`, `early_decision`), outside CI |
 
 The shipped builds are `default` (Z = 256 with early decision and soft
 input), `no_ed`, `no_soft`, `minimal` (both options removed) and `reduced`
@@ -145,8 +145,8 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
 | Layout of `nyl_sched` with one scoreboard bit per column, same figures | 7,592 cells, 907.9 um2, +739.7, +906.5, +31.2, +0.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | Layout of `nyl_ingest` (Z = 32), same figures | 10,716 cells, 1,199.4 um2, +390.9, +739.1, +54.2, -1.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
-| Reduced build netlist (103,478 cells, sources before the Q FIFO parity write drop) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
-| Same netlist under the top-level testbench in Verilator, `reduced_smoke` seed 31 (76 jobs) with port checks against the reference model | passes (66 SUCCESS, 2 CRC_FAIL, 8 LIMIT in 29,635 cycles) | passes | `make gls` (`gls-decode`) |
+| Reduced build netlist (102,578 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
+| Same netlist under the top-level testbench in Verilator, the ten tests of the reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 10 of 10 pass (479 jobs in 157,372 cycles, 101 s) | all pass | `make gls` (`gls-decode`) |
 
 ## Known issues
 
@@ -158,7 +158,7 @@ fails, or a weakness found in review, with its reason.
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete | `nyl_term`, `nyl_out` and `nyl_sched` (with one scoreboard bit per column) pass. `nyl_ingest` routed with no violation but missed hold at the fast corner by 1.8 ps on two flop-to-port paths, because its ports were timed against 150 ps of clock latency while its tree reaches the first flop after 66.8 ps. The constraints now take 100 ps, and the layout was not repeated. `nyl_banks` has no routed result after two attempts: the router was stopped by the kernel for want of memory at 7.3 GB, 58 minutes into its first pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired, and was stopped in its first detailed routing pass (2,334 violations at 60 %). `nyl_cnu`, taken at Z = 16 because it is above the cell limit at Z = 32, stopped in clock tree synthesis when hold repair reached its buffer limit (914 endpoints, 5,773 buffers). `nyl_code_table`, laid out with the automatic macro placer of the earlier configuration, was stopped by the kernel for want of memory at 8.2 GB, 70 % into its first detailed routing pass with 654 violations. A layout of `nyl_sched` with the column counts (13,816 cells after synthesis) had 3,618 violations after its first detailed routing pass and had not finished when these figures were taken. |
 | Full-size synthesis not repeated on the final sources | The full-size run that met setup came before the scheduler's column counts, the reset job queue descriptors and the masked first-visit sign. `nyl_sched` alone meets setup by 598.7 ps with the counts. The reset descriptors add no logic to a path, and the masked sign adds one gate ahead of the read stage's adder, on paths that had at least 993.6 ps of slack in that run. |
-| Gate-level runs cover one top-level test | `make gls` runs `reduced_smoke` on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. The runs are zero-delay, routed netlists are not simulated, and tests that read internal probes or inject faults cannot run on a netlist. |
+| Gate-level runs cover ten top-level tests | `make gls` runs 10 of the 34 reduced runs of the CI list on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. Of the other 24, 13 read the hand-over probes and 4 inject faults, so they cannot run on a netlist, and 7 that read neither (`apb_reset`, `bad_table`, `code_limits`, `limit_max`, `partial_walk`, `probe_tid`, `reset_apb`) are left out to keep the runs short. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
 | Repeated columns not checked end to end | The interface specification admits a row that repeats a column and states its outcome, and the scheduler proof and unit test check its read-after-write order and issue cycles. The reference model refuses such a table, so no top-level test decodes one against the model. |
