@@ -124,6 +124,19 @@ export NYL_MACRO_CHANNEL   = 16
 endif
 
 # -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+
+# Where macros stand, the clock tree places its buffers without regard to
+# them and leaves them to detailed placement. Kept off the macros, the branch
+# buffers of nyl_cnu crowded into the channel at the centre of the die, and
+# the tree had 386 ps of skew at BC before hold repair, against 107 ps this
+# way.
+ifneq ($(NYL_MACROS),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_obstruction_aware
+endif
+
+# -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
 

@@ -22,14 +22,16 @@ set clk_period  2604
 # the unit's size. The fast corner is taken because hold is checked there.
 # nyl_cnu is laid out at Z = 16, where it is about the size of nyl_jobq. The
 # first routed nyl_ingest, timed with 150 ps, had a tree of 67 ps at its
-# earliest flop and missed hold by 1.8 ps on a flop-to-output path.
+# earliest flop and missed hold by 1.8 ps on a flop-to-output path. The tree
+# of nyl_cnu at Z = 16 spans 220 ps to 327 ps at BC after clock tree
+# synthesis, and 180 ps left every input below its hold margin.
 set insertion_delays {
   nyl_top         450
   nyl_jobq        180
   nyl_ingest      100
   nyl_core        250
   nyl_sched       120
-  nyl_cnu         180
+  nyl_cnu         260
   nyl_term         60
   nyl_banks       200
   nyl_out         120
