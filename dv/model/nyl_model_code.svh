@@ -141,10 +141,53 @@ class nyl_code;
     return finish();
   endfunction
 
+  // Same table and A^-1 under another name
+  function nyl_code copy(string copy_name);
+    nyl_code twin;
+    twin = new();
+    twin.name = copy_name;
+    twin.z = z;
+    twin.rows = rows;
+    twin.cols = cols;
+    twin.iteration_length = iteration_length;
+    twin.degrees = degrees;
+    twin.edge_column = edge_column;
+    twin.edge_shift = edge_shift;
+    twin.layer_first = layer_first;
+    twin.ainv = ainv;
+    return twin;
+  endfunction
+
+  // Entry placed at a position of a layer, a position of the degree appends it.
+  // A^-1 is kept, so the caller keeps the sum of the parity circulants of each
+  // row, and the iteration length becomes unknown (0).
+  function bit insert_entry(int layer, int position, int column, int shift);
+    int columns[$];
+    int shifts[$];
+    int index;
+    if (layer < 0 || layer >= rows || position < 0 || position > degrees[layer])
+      return fail($sformatf("no position %0d in layer %0d", position, layer));
+    foreach (edge_column[edge_index]) begin
+      columns.push_back(edge_column[edge_index]);
+      shifts.push_back(edge_shift[edge_index]);
+    end
+    index = layer_first[layer] + position;
+    columns.insert(index, column);
+    shifts.insert(index, shift);
+    edge_column = new[columns.size()];
+    edge_shift  = new[shifts.size()];
+    foreach (columns[edge_index]) begin
+      edge_column[edge_index] = columns[edge_index];
+      edge_shift[edge_index]  = shifts[edge_index];
+    end
+    degrees[layer]++;
+    iteration_length = 0;
+    return finish();
+  endfunction
+
   // Consistency checks and derived fields
   function bit finish();
     int total;
-    int seen  [int];
     if (z < 1 || z > MaxLanes) return fail($sformatf("z %0d out of range", z));
     if (rows < 1 || rows > MaxRows) return fail($sformatf("rows %0d out of range", rows));
     if (cols <= rows || cols > MaxCols) return fail($sformatf("cols %0d out of range", cols));
@@ -158,7 +201,6 @@ class nyl_code;
       if (degrees[layer] < 2 || degrees[layer] > MaxDegree)
         return fail($sformatf("degree %0d of layer %0d", degrees[layer], layer));
       layer_first[layer] = total;
-      seen.delete();
       for (
           int edge_index = total;
           edge_index < total + degrees[layer] && edge_index < num_edges();
@@ -168,9 +210,6 @@ class nyl_code;
           return fail($sformatf("edge_index %0d column %0d", edge_index, edge_column[edge_index]));
         if (edge_shift[edge_index] < 0 || edge_shift[edge_index] >= z)
           return fail($sformatf("edge_index %0d shift %0d", edge_index, edge_shift[edge_index]));
-        if (seen.exists(edge_column[edge_index]))
-          return fail($sformatf("layer %0d repeats column %0d", layer, edge_column[edge_index]));
-        seen[edge_column[edge_index]] = 1;
       end
       total += degrees[layer];
     end
@@ -288,6 +327,103 @@ class nyl_code;
   endfunction
 
 endclass
+
+// =============================================================================
+// Repeated columns
+// =============================================================================
+
+// First shift from start on that no entry of the layer gives the column
+function automatic int nyl_free_shift(nyl_code code, int layer, int column, int start);
+  int shift;
+  bit used;
+  for (int step = 0; step < code.z; step++) begin
+    shift = (start + step) % code.z;
+    used  = 1'b0;
+    for (int position = 0; position < code.degrees[layer]; position++) begin
+      if (code.edge_column[code.layer_first[layer]+position] == column &&
+          code.edge_shift[code.layer_first[layer]+position] == shift)
+        used = 1'b1;
+    end
+    if (!used) return shift;
+  end
+  return -1;
+endfunction
+
+// Entries of a layer on a column
+function automatic int nyl_column_entries(nyl_code code, int layer, int column);
+  int count;
+  count = 0;
+  for (int position = 0; position < code.degrees[layer]; position++)
+    count += int'(code.edge_column[code.layer_first[layer]+position] == column);
+  return count;
+endfunction
+
+// Position of the first or last entry of a layer in a column range, -1 if none
+function automatic int nyl_find_entry(nyl_code code, int layer, int low, int high, bit last);
+  int found;
+  int column;
+  found = -1;
+  for (int position = 0; position < code.degrees[layer]; position++) begin
+    column = code.edge_column[code.layer_first[layer]+position];
+    if (column >= low && column < high) begin
+      found = position;
+      if (!last) break;
+    end
+  end
+  return found;
+endfunction
+
+// Copy of a code of at least three layers whose rows repeat columns. Layer 0
+// closes on a second entry of its first information column, and layer 1 opens
+// and closes on that column. Layer 1 holds its last parity entry three times,
+// which leaves the parity part and A^-1 unchanged. Layer 2 holds a cancelling
+// pair of an information column it lacks, and the last layer repeats its last
+// information column in the next position. Null when an edit is impossible.
+function automatic nyl_code nyl_repeat_columns(nyl_code base);
+  nyl_code code;
+  int last_layer;
+  int position;
+  int column;
+  int shift;
+  bit ok;
+  last_layer = base.rows - 1;
+  if (base.rows < 3 || nyl_find_entry(base, 0, 0, base.info_cols(), 1'b0) < 0 ||
+      nyl_find_entry(base, 1, base.info_cols(), base.cols, 1'b1) < 0 ||
+      nyl_find_entry(base, last_layer, 0, base.info_cols(), 1'b1) < 0)
+    return null;
+  code = base.copy({base.name, " with repeated columns"});
+  ok = 1'b1;
+
+  // Layer 0 closes on a repeated column that layer 1 opens and closes on
+  position = nyl_find_entry(code, 0, 0, code.info_cols(), 1'b0);
+  column = code.edge_column[code.layer_first[0]+position];
+  shift = code.edge_shift[code.layer_first[0]+position];
+  ok &= code.insert_entry(0, code.degrees[0], column, nyl_free_shift(code, 0, column, shift + 5));
+  ok &= code.insert_entry(1, 0, column, nyl_free_shift(code, 1, column, shift + 11));
+  ok &= code.insert_entry(1, code.degrees[1], column, nyl_free_shift(code, 1, column, shift + 17));
+
+  // Last parity entry of layer 1 three times, the third just before the closing entry
+  position = nyl_find_entry(code, 1, code.info_cols(), code.cols, 1'b1);
+  column = code.edge_column[code.layer_first[1]+position];
+  shift = code.edge_shift[code.layer_first[1]+position];
+  ok &= code.insert_entry(1, 1, column, shift);
+  ok &= code.insert_entry(1, code.degrees[1] - 1, column, shift);
+
+  // Cancelling pair in layer 2
+  for (column = 0; column < code.info_cols(); column++)
+    if (nyl_column_entries(code, 2, column) == 0) break;
+  if (column == code.info_cols()) return null;
+  ok &= code.insert_entry(2, 1, column, 3 % code.z);
+  ok &= code.insert_entry(2, code.degrees[2], column, 3 % code.z);
+
+  // Adjacent repeat in the last layer
+  position = nyl_find_entry(code, last_layer, 0, code.info_cols(), 1'b1);
+  column = code.edge_column[code.layer_first[last_layer]+position];
+  shift = code.edge_shift[code.layer_first[last_layer]+position];
+  ok &= code.insert_entry(last_layer, position + 1, column,
+                          nyl_free_shift(code, last_layer, column, shift + 3));
+  return ok ? code : null;
+endfunction
 
 // =============================================================================
 // Syndrome

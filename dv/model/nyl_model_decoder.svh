@@ -117,6 +117,14 @@ class nyl_ref_decoder;
   bit edge_sign[MaxLanes*EdgeSlots];
   bit edge_applied[MaxLanes*EdgeSlots];
 
+  // Read pass of the current layer at lane * DegreeSlots + edge
+  int read_position[MaxLanes*DegreeSlots];
+  int read_q[MaxLanes*DegreeSlots];
+  bit read_sign[MaxLanes*DegreeSlots];
+  bit read_frozen[MaxLanes*DegreeSlots];
+  bit lane_parity[MaxLanes];
+  bit lane_check[MaxLanes];
+
   // Counters since start
   int unsigned posterior_writes;
   int unsigned sign_writes;
@@ -291,8 +299,10 @@ class nyl_ref_decoder;
   // Layer visit
   // ===========================================================================
 
-  // Lanes of a layer touch disjoint bits and records, so each lane runs its read
-  // and write passes back to back
+  // Every edge of a layer reads before any edge writes, and the writes follow
+  // table order. A row that repeats a column maps several lanes of the layer to
+  // one bit, so each of its bits keeps the write of the last of those edges, and
+  // every write pass decision uses the frozen bit as the edge read it.
   function void visit(int layer, int iteration);
     int unsigned first;
     int unsigned degree;
@@ -301,12 +311,9 @@ class nyl_ref_decoder;
     int unsigned threshold;
     int base[DegreeSlots];
     int shift[DegreeSlots];
-    int position[DegreeSlots];
-    int q_value[DegreeSlots];
-    bit read_sign[DegreeSlots];
-    bit is_frozen[DegreeSlots];
     int unsigned record;
     int unsigned state;
+    int unsigned slot;
     int value;
     int unsigned magnitude;
     int unsigned message;
@@ -340,6 +347,7 @@ class nyl_ref_decoder;
     posterior_count = 0;
     sign_count = 0;
 
+    // Read pass and check record
     for (int unsigned lane = 0; lane < z; lane++) begin
       record = layer * MaxLanes + lane;
       state = lane * EdgeSlots + first;
@@ -348,14 +356,13 @@ class nyl_ref_decoder;
       min_index = 0;
       parity = 1'b0;
       check = 1'b0;
-
-      // Read pass
       for (int unsigned j = 0; j < degree; j++) begin
-        position[j] = base[j] + ((lane + shift[j] < z) ? lane + shift[j] : lane + shift[j] - z);
-        value = int'(posterior[position[j]]);
-        read_sign[j] = value[31];
-        is_frozen[j] = frozen[position[j]];
-        if (is_frozen[j]) begin
+        slot = lane * DegreeSlots + j;
+        read_position[slot] = base[j] + ((lane + shift[j] < z) ? lane + shift[j] : lane + shift[j] - z);
+        value = int'(posterior[read_position[slot]]);
+        read_sign[slot] = value[31];
+        read_frozen[slot] = frozen[read_position[slot]];
+        if (read_frozen[slot]) begin
           magnitude = MagnitudeMax;
         end else begin
           if (!first_visit && edge_applied[state+j]) begin
@@ -368,7 +375,7 @@ class nyl_ref_decoder;
           magnitude = value[31] ? -value : value;
           if (magnitude > MagnitudeMax) magnitude = MagnitudeMax;
         end
-        q_value[j] = value;
+        read_q[slot] = value;
         if (magnitude < min1) begin
           min2 = min1;
           min1 = magnitude;
@@ -377,44 +384,50 @@ class nyl_ref_decoder;
           min2 = magnitude;
         end
         parity ^= value[31];
-        check ^= read_sign[j];
+        check ^= read_sign[slot];
       end
+      record_min1[record]  = min1;
+      record_min2[record]  = min2;
+      record_index[record] = min_index;
+      lane_parity[lane] = parity;
+      lane_check[lane] = check;
+      unsat += int'(check);
+    end
 
-      // Write pass
-      for (int unsigned j = 0; j < degree; j++) begin
-        value = q_value[j];
-        if (!is_frozen[j]) begin
-          message = (j == min_index) ? min2 : min1;
+    // Write pass, edges in table order
+    for (int unsigned j = 0; j < degree; j++) begin
+      for (int unsigned lane = 0; lane < z; lane++) begin
+        record = layer * MaxLanes + lane;
+        state = lane * EdgeSlots + first;
+        slot = lane * DegreeSlots + j;
+        value = read_q[slot];
+        check = lane_check[lane];
+        if (!read_frozen[slot]) begin
+          message = (j == record_index[record]) ? record_min2[record] : record_min1[record];
           message = (message > offset) ? message - offset : 0;
-          message_sign = parity ^ value[31];
+          message_sign = lane_parity[lane] ^ value[31];
           updated = message_sign ? value - message : value + message;
           if (updated > PosteriorMax) updated = PosteriorMax;
           if (updated < -PosteriorMax) updated = -PosteriorMax;
-          posterior[position[j]] = byte'(updated);
+          magnitude = updated[31] ? -updated : updated;
+          posterior[read_position[slot]] = byte'(updated);
+          frozen[read_position[slot]] = ed_enable && !check && magnitude >= threshold;
           edge_sign[state+j] = message_sign && message != 0;
           edge_applied[state+j] = 1'b1;
           posterior_count++;
           sign_count++;
-          magnitude = updated[31] ? -updated : updated;
-          if (ed_enable && !check && magnitude >= threshold) frozen[position[j]] = 1'b1;
-          if (updated[31] != read_sign[j]) flipped = 1'b1;
+          if (updated[31] != read_sign[slot]) flipped = 1'b1;
         end else begin
           // Frozen lane, released when its check fails. Its sign entry is written only to
           // clear a set applied bit or on the first visit of the layer.
           if (check) begin
-            frozen[position[j]] = 1'b0;
+            frozen[read_position[slot]] = 1'b0;
             posterior_count++;
           end
           if (first_visit || edge_applied[state+j]) sign_count++;
           edge_applied[state+j] = 1'b0;
         end
       end
-
-      // Check record
-      record_min1[record]  = min1;
-      record_min2[record]  = min2;
-      record_index[record] = min_index;
-      unsat += int'(check);
     end
 
     // Counts

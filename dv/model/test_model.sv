@@ -12,6 +12,8 @@ module test_model;
   int errors = 0;
   int checks = 0;
   string cases_dir = "dv/tests/cases";
+  // Codes made here rather than read from the case folder
+  nyl_code made_codes[string];
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -23,6 +25,7 @@ module test_model;
 
   function automatic nyl_code load_case(string name);
     nyl_code code;
+    if (made_codes.exists(name)) return made_codes[name];
     code = new();
     if (!code.load({cases_dir, "/", name, ".code"}, {cases_dir, "/", name, ".ainv"}))
       $fatal(1, "cannot load code %s from %s", name, cases_dir);
@@ -503,6 +506,104 @@ module test_model;
   endtask
 
   // ===========================================================================
+  // Repeated columns
+  // ===========================================================================
+
+  // Z = 4, layer 0 holds column 0 at shifts 0 and 2, layer 1 a cancelling pair
+  // of column 3. Offset 2, early decision at threshold 30 in iteration 1 and 10
+  // later. Every edge reads before any writes, the last write of a bit wins, and
+  // the write pass decides on the frozen bit as read. In visit 5 bit 1 keeps
+  // the unfrozen write of edge 2 after edge 0 froze it, and in visits 4 and 5
+  // one edge releases a frozen bit while the other is masked.
+  task automatic test_repeated_update();
+    nyl_code code;
+    nyl_ref_decoder decoder;
+    nyl_job_cfg cfg;
+    nyl_beat_t beats[$];
+    int expected[16];
+    bit expected_frozen[16];
+
+    code = new();
+    decoder = new();
+    check(code.set_table(4, 2, 4, '{3, 4}, '{0, 1, 0, 1, 2, 3, 3}, '{0, 1, 2, 0, 0, 1, 1}),
+          "repeated column table");
+    cfg = new();
+    cfg.planes = 3;
+    cfg.llr = '{20, -3, 9, -14, 2, -31, 40, -128};
+    cfg.offset = 2;
+    cfg.ed_enable = 1'b1;
+    cfg.threshold = '{30, 10, 10, 10};
+
+    // Table indices: column 0 7 7 7 3, column 1 2 7 2 1, column 2 7 4 2 1, column 3 0 6 7 2
+    beats = '{
+        256'b1111,
+        256'b1111,
+        256'b0111,
+        256'b1010,
+        256'b0111,
+        256'b0010,
+        256'b1001,
+        256'b0101,
+        256'b0011,
+        256'b0100,
+        256'b1110,
+        256'b0110
+    };
+    void'(decoder.start(code, cfg, beats));
+    expected = '{-127, -127, -127, -14, 9, -127, 9, -3, -127, 2, 9, -3, 20, 40, -127, 9};
+    foreach (expected[position])
+      check(int'(decoder.posterior[position]) == expected[position], $sformatf(
+            "repeated column initial posterior %0d is %0d", position, decoder.posterior[position]));
+    check(decoder.initial_syndrome() == 4, "repeated column initial count");
+
+    // Layer 0, first visit
+    decoder.visit(0, 1);
+    expected = '{-126, -127, -98, -21, 21, -98, 21, 26, -127, 2, 9, -3, 20, 40, -127, 9};
+    expected_frozen = '{1: 1'b1, default: 1'b0};
+    check_visit(decoder, 1, expected, expected_frozen, 2, 1'b0, 12, 12, 4);
+
+    // Layer 0 again
+    decoder.visit(0, 1);
+    expected_frozen = '{0: 1'b1, 1: 1'b1, default: 1'b0};
+    check_visit(decoder, 2, expected, expected_frozen, 1, 1'b0, 22, 24, 8);
+
+    // Layer 1, the pair of column 3 cancels in the check
+    decoder.visit(1, 1);
+    expected = '{-126, -127, -98, -21, -8, -98, 28, 25, -108, -27, 16, 15, 19, 21, -127, 16};
+    check_visit(decoder, 3, expected, expected_frozen, 3, 1'b0, 38, 40, 12);
+
+    // Layer 0 in iteration 2
+    decoder.visit(0, 2);
+    expected[3] = -28;
+    expected_frozen = '{3: 1'b1, 6: 1'b1, 7: 1'b1, default: 1'b0};
+    check_visit(decoder, 4, expected, expected_frozen, 2, 1'b0, 48, 50, 16);
+
+    decoder.visit(0, 2);
+    expected[0] = -127;
+    expected[1] = -109;
+    expected[4] = 9;
+    expected_frozen = '{0: 1'b1, 6: 1'b1, 7: 1'b1, default: 1'b0};
+    check_visit(decoder, 5, expected, expected_frozen, 2, 1'b0, 57, 62, 20);
+  endtask
+
+  // Main small code with repeated columns in every row
+  task automatic make_repeated_code();
+    nyl_code base;
+    nyl_code code;
+    int repeats;
+    base = load_case("small");
+    code = nyl_repeat_columns(base);
+    if (code == null) $fatal(1, "small code: repeated columns cannot be placed");
+    repeats = 0;
+    for (int layer = 0; layer < code.rows; layer++)
+      for (int column = 0; column < code.cols; column++)
+        repeats += int'(nyl_column_entries(code, layer, column) > 1);
+    check(repeats == code.rows + 1, $sformatf("small_repeat has %0d repeated columns", repeats));
+    check(code.num_edges() == base.num_edges() + 8, "small_repeat entry count");
+    made_codes["small_repeat"] = code;
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -525,6 +626,12 @@ module test_model;
     test_noisy("default", 6, 0.004, 1, 1'b1, 0, 11);
     test_noisy("default", 4, 0.009, 3, 1'b1, 3, 12);
     test_write_cut("default", 4, 0.004, 13);
+    test_repeated_update();
+    make_repeated_code();
+    test_encoder("small_repeat", 40, 31);
+    test_noisy("small_repeat", 40, 0.01, 1, 1'b0, 0, 32);
+    test_noisy("small_repeat", 40, 0.01, 1, 1'b1, 3, 33);
+    test_noisy("small_repeat", 40, 0.03, 3, 1'b0, 2, 34);
     if (errors != 0) $fatal(1, "test_model: %0d of %0d checks failed", errors, checks);
     $display("test_model: all %0d checks passed", checks);
     $finish;
