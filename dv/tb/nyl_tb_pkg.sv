@@ -1658,6 +1658,7 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(submit_rules,   test_submit_rules(env))
   `NYL_TEST_RUNNER(bad_table,      test_bad_table(env))
   `NYL_TEST_RUNNER(reset_apb,      test_reset_apb(env))
+  `NYL_TEST_RUNNER(repeat_columns, test_repeat_columns(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1718,6 +1719,7 @@ package nyl_tb_pkg;
       "submit_rules":   nyl_run_submit_rules::run(env);
       "bad_table":      nyl_run_bad_table::run(env);
       "reset_apb":      nyl_run_reset_apb::run(env);
+      "repeat_columns": nyl_run_repeat_columns::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

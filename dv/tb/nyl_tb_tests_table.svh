@@ -1,6 +1,6 @@
 // =============================================================================
 // nyl_tb_tests_table.svh
-// Code tables with bad or unwritten entries
+// Code tables with bad entries or repeated columns
 // =============================================================================
 
 // =============================================================================
@@ -201,4 +201,188 @@ task automatic test_table_entries(nyl_env env);
     good_jobs(env, 2, "after an unwritten entry");
   end
   note($sformatf("unwritten entries ended with statuses %p", statuses));
+endtask
+
+// =============================================================================
+// repeat_columns
+// =============================================================================
+
+// Noisy job on a slot with the model outcome
+function automatic nyl_job repeat_job(nyl_env env, int slot, real rate, int limit, int stall_window,
+                                      bit ed_enable, string label);
+  nyl_job job;
+  job = env.new_job(slot);
+  job.cfg.limit = limit;
+  job.cfg.stall_window = stall_window;
+  job.cfg.ed_enable = ed_enable;
+  job.cfg.threshold = '{12, 20, 28, 36};
+  job.label = label;
+  env.add_noise(job, rate);
+  env.predict(job);
+  return job;
+endfunction
+
+// Codewords of the main code with repeated columns (a row that closes on a
+// repeated column the next row opens on, a parity entry held three times, a
+// cancelling pair and an adjacent repeat), against the model, mixed with jobs
+// on the plain code. The model must give clean, corrected, miscorrected,
+// LIMIT and STALL outcomes on the repeated code, or the test fails.
+task automatic test_repeat_columns(nyl_env env);
+  nyl_code base;
+  nyl_code code;
+  nyl_job jobs[$];
+  nyl_job job;
+  string name;
+  int found[string];
+  string required[$];
+  string outcome;
+  int tries;
+  longint unsigned useful;
+  longint unsigned post_writes;
+  longint unsigned sign_writes;
+  longint unsigned mag_writes;
+  bit [31:0] perf[7];
+
+  name = env.main_code_name();
+  base = env.code(name);
+  code = nyl_repeat_columns(base);
+  if (code == null) begin
+    fail($sformatf("repeated columns cannot be placed in code %s", name));
+    return;
+  end
+  env.load_code(0, code);
+  env.load_code(1, base);
+
+  // Clean, with a good and a corrupted CRC
+  job = env.new_job(0);
+  job.label = "clean";
+  env.add_flips(job, 0);
+  env.predict(job);
+  expect_model(job, DecSuccess, 0, 0);
+  jobs.push_back(job);
+  job = env.new_job(0, 1'b1);
+  job.label = "clean with a corrupted CRC";
+  env.add_flips(job, 0);
+  env.predict(job);
+  expect_model(job, DecCrcFail, 0, 0);
+  jobs.push_back(job);
+
+  // Hard reads at three error rates, early decision on every other job
+  for (int level = 0; level < 3; level++)
+    for (int index = 0; index < env.count(6); index++)
+      jobs.push_back(repeat_job(env, 0, error_rate(name, nyl_rate_e'(level)), 20, 0,
+                                env.ed_built && index % 2 == 1, "repeated columns"));
+
+  // Soft reads
+  if (env.soft_built) begin
+    for (int index = 0; index < env.count(4); index++) begin
+      job = env.new_job(0);
+      job.cfg.planes = 2 + index % 2;
+      job.label = $sformatf("repeated columns, %0d planes", job.cfg.planes);
+      env.channel.set_raw_ber(1.6 * error_rate(name, RateHigh));
+      env.channel.set_soft_spacing(0.3);
+      env.channel.read(job.code, job.codeword, job.cfg.planes, job.beats);
+      env.channel.llr_table(job.cfg.planes, 3.5, job.cfg.llr);
+      env.predict(job);
+      jobs.push_back(job);
+    end
+  end else begin
+    note("soft reads skipped: the build has no soft input");
+  end
+
+  // Corrected to the codeword sent with a corrupted CRC
+  tries = 0;
+  do begin
+    job = env.new_job(0, 1'b1);
+    job.label = "repeated columns, corrupted CRC";
+    env.add_flips(job, 1 + int'(env.random.next() % 4));
+    env.predict(job);
+    tries++;
+  end while (tries < 20 && !(job.result.status == DecCrcFail && job.result.iterations > 0));
+  jobs.push_back(job);
+
+  // Failing codewords, stopped by short limits, by the stall window and at limit zero
+  tries = 0;
+  do begin
+    job = repeat_job(env, 0, 2.5 * error_rate(name, RateHigh), 2 + tries % 3, 0, 1'b0,
+                     "repeated columns, short limit");
+    tries++;
+  end while (tries < 20 && job.result.status != DecLimit);
+  jobs.push_back(job);
+  tries = 0;
+  do begin
+    job = repeat_job(env, 0, 2.5 * error_rate(name, RateHigh), 20, 1 + tries % 2,
+                     env.ed_built && tries % 2 == 1, "repeated columns, stall window");
+    tries++;
+  end while (tries < 20 && job.result.status != DecStall);
+  jobs.push_back(job);
+  jobs.push_back(repeat_job(env, 0, error_rate(name, RateMid), 0, 0, 1'b0,
+                            "repeated columns, limit zero"));
+
+  // Outcomes the model gives on the repeated code
+  foreach (jobs[index]) begin
+    job = jobs[index];
+    if (nyl_syndrome_weight(code, job.codeword) != 0)
+      fail($sformatf("%s: encoded word has a nonzero syndrome on the repeated code", job.label));
+    outcome = job.result.status.name();
+    if (job.result.iterations == 0) outcome = {outcome, " at zero iterations"};
+    found[outcome]++;
+  end
+  note($sformatf("model outcomes on the repeated code: %p", found));
+  required = '{
+      "DecSuccess",
+      "DecCrcFail",
+      "DecLimit",
+      "DecStall",
+      "DecSuccess at zero iterations",
+      "DecCrcFail at zero iterations",
+      "DecLimit at zero iterations"
+  };
+  foreach (required[index])
+    if (!found.exists(required[index]))
+      fail($sformatf("the model gives no %s outcome on the repeated code", required[index]));
+
+  // Plain code between them
+  for (int index = 0; index < env.count(4); index++)
+    jobs.push_back(repeat_job(env, 1, error_rate(name, RateMid), 20, 0, 1'b0, "plain code"));
+
+  // Shuffle
+  for (int index = jobs.size() - 1; index > 0; index--) begin
+    int other;
+    other = int'(env.random.next() % (index + 1));
+    job = jobs[index];
+    jobs[index] = jobs[other];
+    jobs[other] = job;
+  end
+
+  // Counts the model predicts
+  foreach (jobs[index]) begin
+    for (int visit = 0; visit < jobs[index].result.layer_visits; visit++)
+      useful += longint'(jobs[index].code.degrees[visit%jobs[index].code.rows]);
+    post_writes += longint'(jobs[index].result.posterior_writes);
+    sign_writes += longint'(jobs[index].result.sign_writes);
+    mag_writes += longint'(jobs[index].result.magnitude_writes);
+  end
+
+  env.write(RegPerfCtrl, 32'h1);
+  for (int index = 0; index < jobs.size(); index += 8) begin
+    nyl_job group[$];
+    random_pacing(env);
+    for (int member = index; member < index + 8 && member < jobs.size(); member++)
+      group.push_back(jobs[member]);
+    env.run_jobs(group);
+  end
+  env.wait_idle("repeated columns");
+
+  // Counters against the model
+  for (int index = 0; index < 7; index++) env.read(RegPerfBusy + 12'(4 * index), perf[index]);
+  if (perf[1] != 32'(useful)) fail($sformatf("PERF_USEFUL %0d, model %0d", perf[1], useful));
+  if (perf[3] != 32'(post_writes))
+    fail($sformatf("PERF_POST_WR %0d, model %0d", perf[3], post_writes));
+  if (perf[4] != 32'(sign_writes))
+    fail($sformatf("PERF_SIGN_WR %0d, model %0d", perf[4], sign_writes));
+  if (perf[5] != 32'(mag_writes))
+    fail($sformatf("PERF_MAG_WR %0d, model %0d", perf[5], mag_writes));
+  if (perf[6] != 32'(jobs.size()))
+    fail($sformatf("PERF_JOBS %0d, expected %0d", perf[6], jobs.size()));
 endtask
