@@ -22,6 +22,16 @@ of a job when it is aborted. No expected value is taken from the design. The
 testbench is written in plain SystemVerilog classes on virtual interfaces and
 is built with Verilator, with assertions on and from random initial state.
 
+The algorithm specification takes the bits of a layer to be distinct. For a
+block row that repeats a column, the model follows the interface
+specification, section 4.6. Every edge of the layer reads before any edge
+writes, and the writes follow table order, so a bit reached by several edges
+keeps the last write. Each write of the early-decision rules is decided on
+the frozen bit as its edge read it, which is the bit the Q FIFO lane carries
+in the microarchitecture specification, section 4.5. The model self-check
+works a short layer sequence with a repeated column by hand and decodes the
+small code with repeated columns.
+
 The files of the testbench are given in the table below. They sit in
 ``dv/tb``.
 
@@ -39,6 +49,8 @@ File                          Contents
 ``nyl_tb_tests_faults.svh``   Parity fault injection
 ``nyl_tb_tests_release.svh``  Table limits, interrupts, full queues, submit rules, broken
                               tables and APB transfers across reset
+``nyl_tb_tests_table.svh``    Bad and unwritten code table entries, rows that repeat a
+                              column
 ``nyl_tb.f``                  File list of the testbench and the model
 ``nyl_tb.vlt``                Lint waivers for testbench and model sources
 ============================  ===============================================================
@@ -580,6 +592,29 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
      - Interface specification, section 4.6 (a broken table never hangs
        the block)
      - minimal, reduced
+   * - ``repeat_columns``
+     - Slot 0 holds the main code with repeated columns in every row, made
+       by ``nyl_repeat_columns`` of the model. Layer 0 closes on a second
+       entry of an information column that layer 1 opens and closes on,
+       layer 1 holds one of its parity entries three times (so the parity
+       part and its inverse are unchanged), layer 2 holds a cancelling pair
+       of an information column it lacks, and the last layer repeats an
+       information column in adjacent entries. Slot 1 holds the plain main
+       code. Clean codewords with a good and a corrupted CRC, hard reads at
+       the three rates with early decision on every other job where built,
+       two- and three-plane reads where built, a corrected codeword with a
+       corrupted CRC, short limits, stall windows and limit 0 are decoded in
+       random order among plain-code jobs. Every record and frame and the
+       ``PERF_USEFUL``, ``PERF_POST_WR``, ``PERF_SIGN_WR``, ``PERF_MAG_WR``
+       and ``PERF_JOBS`` counts must equal the model's. The test fails when
+       the model gives no SUCCESS, CRC_FAIL, LIMIT or STALL after
+       iterations, or no clean or limit-zero outcome, on the repeated code.
+       Two copies of the model changed by hand, one letting the first
+       write of a bit win and one deciding each write on the frozen bit
+       as it stands at the write, failed this test on seeds 1, 2 and 97
+       of the reduced build.
+     - Interface specification, section 4.6 (rows that repeat a column)
+     - default, reduced
    * - ``reset_apb``
      - A ``JOB_LLR0`` write is started from three edges before ``rst_n``
        rises to three edges after it, so that its setup and access phases
@@ -727,6 +762,11 @@ checks of section 2 run in every test and are named by their check name.
      - ``code_limits``
      - 20 block rows, 152 block columns, 40 nonzeros per row and 800 in
        all decode as the model says
+   * - Rows that repeat a block column
+     - ``repeat_columns``; model self-check in ``make test``
+     - Records, frames and write counts of a code with repeated, tripled
+       and cancelling entries equal the model's, on hard and soft reads and
+       with early decision
    * - Table that breaks the firmware rules
      - ``bad_table``
      - Every job completes once, in order, with a consistent record and
