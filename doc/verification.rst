@@ -614,7 +614,7 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        as it stands at the write, failed this test on seeds 1, 2 and 97
        of the reduced build.
      - Interface specification, section 4.6 (rows that repeat a column)
-     - default, reduced
+     - default, minimal, reduced
    * - ``reset_apb``
      - A ``JOB_LLR0`` write is started from three edges before ``rst_n``
        rises to three edges after it, so that its setup and access phases

@@ -161,7 +161,7 @@ fails, or a weakness found in review, with its reason.
 | Gate-level runs cover one top-level test | `make gls` runs `reduced_smoke` on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. The runs are zero-delay, routed netlists are not simulated, and tests that read internal probes or inject faults cannot run on a netlist. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
-| Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in the default and reduced builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. The algorithm specification, section 4, still says that the bits of a layer are distinct and does not say which frozen bit a write of a repeated column is decided on. The model takes the bit as read, which is what the Q FIFO lane carries (microarchitecture specification, section 4.5). `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
+| Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. The algorithm specification, section 4, still says that the bits of a layer are distinct and does not say which frozen bit a write of a repeated column is decided on. The model takes the bit as read, which is what the Q FIFO lane carries (microarchitecture specification, section 4.5). `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
 | Unwritten code table entries can decode wrongly | An entry that firmware never wrote holds random data. Bad parity or a column or shift out of range ends the job PARITY_ERROR, but an in-range entry with good parity decodes another code, and only the zero syndrome and the CRC guard its pass flag. The scheduler checks the column but not the shift of copy A, because it has no lane count, so a copy A shift of Z or more that copy B does not share is taken modulo Z. |
 | Writes after a read-pass parity error | An operation whose Q FIFO word fails parity writes nothing, but a parity error in the posterior, sign or magnitude read of the read pass corrupts the layer's record, and the write pass of that layer can still commit lanes computed from it before the job stops. The job ends PARITY_ERROR and sends no frame, so no payload is affected, and the bank is loaded afresh for the next codeword. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
