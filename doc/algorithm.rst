@@ -112,8 +112,12 @@ Write pass, for edges in order::
         flip(j) = 0
 
 After the write pass, ``record(l, i)`` holds the new min1, min2 and index,
-and the layer is visited. Bits of a layer are distinct, so the order of the
-edges within a layer does not change any result.
+and the layer is visited. Every edge of the layer reads before any edge
+writes, and ``frozen(b)`` in the write pass is the frozen bit as the edge
+read it. Where the bits of a layer are distinct, the order of the edges
+within the layer does not change any result. A block row that repeats a
+column reaches some bits through several edges. The writes then follow table
+order and a bit keeps the last write (interface specification, section 4.6).
 
 The new record is stored for every lane, frozen or not. A message that was
 not added to the posterior is marked not applied, so it is never subtracted

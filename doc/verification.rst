@@ -22,13 +22,13 @@ of a job when it is aborted. No expected value is taken from the design. The
 testbench is written in plain SystemVerilog classes on virtual interfaces and
 is built with Verilator, with assertions on and from random initial state.
 
-The algorithm specification takes the bits of a layer to be distinct. For a
-block row that repeats a column, the model follows the interface
-specification, section 4.6. Every edge of the layer reads before any edge
-writes, and the writes follow table order, so a bit reached by several edges
-keeps the last write. Each write of the early-decision rules is decided on
-the frozen bit as its edge read it, which is the bit the Q FIFO lane carries
-in the microarchitecture specification, section 4.5. The model self-check
+For a block row that repeats a column, the model follows the algorithm
+specification, section 4, and the interface specification, section 4.6.
+Every edge of the layer reads before any edge writes, and the writes follow
+table order, so a bit reached by several edges keeps the last write. Each
+write of the early-decision rules is decided on the frozen bit as its edge
+read it, which is the bit the Q FIFO lane carries in the microarchitecture
+specification, section 4.5. The model self-check
 works a short layer sequence with a repeated column by hand and decodes the
 small code with repeated columns.
 
