@@ -128,6 +128,35 @@ module nyl_cnu
   end
 
   // ===========================================================================
+  // Read pass poison (s2 to s5)
+  // ===========================================================================
+
+  // A parity error in a read of the read pass, or a void operation, reaches the
+  // record of the whole layer. The flag follows the operation to s5 and then
+  // the layer through the ready list, and the layer's write pass writes nothing.
+  logic poison_s2;
+  logic poison_s3;
+  logic poison_s4;
+  logic poison_s5;
+  logic perr_post_s1;
+  logic perr_mag_s3;
+  logic perr_sign_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_s2 <= 1'b0;
+      poison_s3 <= 1'b0;
+      poison_s4 <= 1'b0;
+      poison_s5 <= 1'b0;
+    end else begin
+      poison_s2 <= perr_post_s1 || (valid_s1 && op_s1.void_op);
+      poison_s3 <= poison_s2;
+      poison_s4 <= poison_s3 || perr_mag_s3;
+      poison_s5 <= poison_s4 || perr_sign_s4;
+    end
+  end
+
+  // ===========================================================================
   // Magnitude memory
   // ===========================================================================
 
@@ -274,8 +303,19 @@ module nyl_cnu
   // ===========================================================================
 
   logic layer_end_s5;
+  logic layer_poison_q;
+  logic layer_poison_s5;
 
   assign layer_end_s5 = valid_s5 && op_s5.last;
+  assign layer_poison_s5 = poison_s5 || (layer_poison_q && !op_s5.first);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layer_poison_q <= 1'b0;
+    end else if (valid_s5) begin
+      layer_poison_q <= layer_poison_s5;
+    end
+  end
 
   assign cnu_term_check_valid = layer_end_s5;
   assign cnu_term_check_bits = check_s5;
@@ -290,7 +330,7 @@ module nyl_cnu
       mag_layer_q   <= '0;
       mag_slot_q    <= 1'b0;
     end else if (layer_end_s5) begin
-      mag_pending_q <= 1'b1;
+      mag_pending_q <= !layer_poison_s5;
       mag_layer_q   <= op_s5.layer;
       mag_slot_q    <= op_s5.seq[0];
     end else if (mag_write) begin
@@ -368,7 +408,8 @@ module nyl_cnu
   // A finished layer is queued at the end of its last s5 and pops from the next
   // cycle, which is LastReadToPop cycles after its last issue
   logic [ReadyFillW-1:0] ready_fill_q;
-  logic [    CountW-1:0] ready_count_q[ReadyDepth];
+  logic [    CountW-1:0] ready_count_q   [ReadyDepth];
+  logic                  ready_poison_q  [ReadyDepth];
   logic [    CountW-1:0] popped_q;
   logic                  pop_last;
   logic [ReadyFillW-1:0] ready_kept;
@@ -396,7 +437,8 @@ module nyl_cnu
       ready_fill_q <= '0;
       popped_q     <= '0;
       for (int unsigned slot = 0; slot < ReadyDepth; slot++) begin
-        ready_count_q[slot] <= '0;
+        ready_count_q[slot]  <= '0;
+        ready_poison_q[slot] <= 1'b0;
       end
     end else if (sched_cnu_flush) begin
       ready_fill_q <= '0;
@@ -404,13 +446,15 @@ module nyl_cnu
     end else begin
       if (pop_last) begin
         for (int unsigned slot = 0; slot < ReadyDepth - 1; slot++) begin
-          ready_count_q[slot] <= ready_count_q[slot+1];
+          ready_count_q[slot]  <= ready_count_q[slot+1];
+          ready_poison_q[slot] <= ready_poison_q[slot+1];
         end
       end
       if (layer_end_s5) begin
         for (int unsigned slot = 0; slot < ReadyDepth; slot++) begin
           if (ready_kept == ReadyFillW'(slot)) begin
-            ready_count_q[slot] <= op_s5.position + 1'b1;
+            ready_count_q[slot]  <= op_s5.position + 1'b1;
+            ready_poison_q[slot] <= layer_poison_s5;
           end
         end
       end
@@ -441,7 +485,11 @@ module nyl_cnu
   logic   corrupt_w2;
   logic   corrupt_w3;
   logic   corrupt_w4;
-  logic   corrupt_w5;
+  logic   poison_w1;
+  logic   poison_w2;
+  logic   poison_w3;
+  logic   poison_w4;
+  logic   drop_w5;
 
   assign entry_w1 = fifo_rd_word.entry;
 
@@ -462,18 +510,28 @@ module nyl_cnu
   end
 
   // An operation whose Q FIFO word failed parity at w1 still retires at w5 but
-  // writes neither the banks nor the sign memory, because its lanes are corrupt
+  // writes neither the banks nor the sign memory, because its lanes are corrupt.
+  // Every operation of a poisoned layer is dropped in the same way. Both flags
+  // meet in one flop, so the commit has no more terms than before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrupt_w2 <= 1'b0;
       corrupt_w3 <= 1'b0;
       corrupt_w4 <= 1'b0;
-      corrupt_w5 <= 1'b0;
+      poison_w1  <= 1'b0;
+      poison_w2  <= 1'b0;
+      poison_w3  <= 1'b0;
+      poison_w4  <= 1'b0;
+      drop_w5    <= 1'b0;
     end else begin
       corrupt_w2 <= perr_fifo_w1;
       corrupt_w3 <= corrupt_w2;
       corrupt_w4 <= corrupt_w3;
-      corrupt_w5 <= corrupt_w4;
+      poison_w1  <= pop && ready_poison_q[0];
+      poison_w2  <= poison_w1;
+      poison_w3  <= poison_w2;
+      poison_w4  <= poison_w3;
+      drop_w5    <= corrupt_w4 || poison_w4;
     end
   end
 
@@ -578,7 +636,7 @@ module nyl_cnu
 
   assign squash_w5 = (stop_q && (entry_w5.seq != stop_seq_q)) ||
       (verdict_stop && (entry_w5.seq != term_verdict.seq));
-  assign commit_w5 = valid_w5 && !entry_w5.void_op && !squash_w5 && !corrupt_w5;
+  assign commit_w5 = valid_w5 && !entry_w5.void_op && !squash_w5 && !drop_w5;
 
   // ===========================================================================
   // Commit (w5)
@@ -597,12 +655,8 @@ module nyl_cnu
   // Parity errors
   // ===========================================================================
 
-  logic perr_post_s1;
-  logic perr_mag_s3;
-  logic perr_sign_s4;
-
   assign perr_post_s1 = valid_s1 && !op_s1.void_op && banks_core_rd_perr;
-  assign perr_mag_s3  = mag_read_s3 && mag_rd_perr;
+  assign perr_mag_s3 = mag_read_s3 && mag_rd_perr;
   assign perr_sign_s4 = sign_read_s4 && sign_rd_perr;
   assign perr_fifo_w1 = valid_w1 && fifo_rd_perr;
 

@@ -103,6 +103,7 @@ module nyl_cnu_tb
   } fault_e;
 
   localparam int PopcountSettle = 6;
+  localparam int FaultKinds = 6;
 
   class cnu_job;
     string     name;
@@ -129,12 +130,12 @@ module nyl_cnu_tb
   longint         now;
   bit             job_active;
   cnu_job         job;
-  cnu_visit       visits             [      $];
-  nyl_op_t        ops                [      $];
-  int             op_visit           [      $];
+  cnu_visit       visits             [         $];
+  nyl_op_t        ops                [         $];
+  int             op_visit           [         $];
   int             next_op;
-  nyl_post_lane_t bank               [MaxCols] [Lanes];
-  int             busy               [MaxCols];
+  nyl_post_lane_t bank               [   MaxCols] [Lanes];
+  int             busy               [   MaxCols];
   int             inflight;
   int             open_layers;
   longint         last_issue;
@@ -154,6 +155,8 @@ module nyl_cnu_tb
   int             corrupt_visit;
   int             corrupt_edge;
   int             sign_fault_edge;
+  int             mag_owner;
+  bit             mag_owed;
   bit             verbose;
   int             pause_left;
   int             last_visit;
@@ -175,6 +178,11 @@ module nyl_cnu_tb
   int             seen_late_commits;
   int             seen_ed_off_jobs;
 
+  // Poisoned layer visits over the run, by fault: layer ends, and writes that
+  // only the poison dropped
+  int             poisoned_layers    [FaultKinds];
+  int             poisoned_drops     [FaultKinds];
+
   // Counters of one job
   longint         want_useful;
   longint         want_post;
@@ -189,7 +197,7 @@ module nyl_cnu_tb
   bit             next_op_valid;
   nyl_op_t        next_op_value;
   bit             next_rd_valid;
-  nyl_post_lane_t next_rd_data       [  Lanes];
+  nyl_post_lane_t next_rd_data       [     Lanes];
   bit             next_rd_perr;
   bit             next_verdict_valid;
   nyl_verdict_t   next_verdict;
@@ -226,6 +234,8 @@ module nyl_cnu_tb
     fault_pending = -1;
     corrupt_visit = -1;
     corrupt_edge  = -1;
+    mag_owner     = -1;
+    mag_owed      = 1'b0;
     pause_left    = 0;
     pop_at.delete();
     layer_popped_at.delete();
@@ -257,6 +267,12 @@ module nyl_cnu_tb
     foreach (check_at[cycle]) if (cycle >= now && check_at[cycle] != skip) return 1'b1;
     foreach (flip_at[cycle]) if (cycle >= now && flip_at[cycle] != skip) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // A parity error in a read-pass read, or a void operation, poisons its layer
+  // visit, which then writes no bank, sign or magnitude word
+  function automatic bit poisoned(int visit);
+    return job.fault inside {FaultPost, FaultSign, FaultMag, FaultVoid} && visit == job.fault_visit;
   endfunction
 
   // Values of a visit are compared unless a fault or a squash makes them moot
@@ -428,6 +444,22 @@ module nyl_cnu_tb
     if (cnu_sched_pop === 1'b1) inflight--;
     if (cnu_sched_layer_popped === 1'b1) open_layers--;
 
+    // Magnitude records, owned by the layer end before the write
+    if (u_dut.u_mag_mem.en === 1'b1 && u_dut.u_mag_mem.we === 1'b1) begin
+      if (!mag_owed) begin
+        fail($sformatf("magnitude write with none owed (last layer end visit %0d)", mag_owner));
+      end else if (poisoned(mag_owner)) begin
+        fail($sformatf("magnitude record of poisoned visit %0d written", mag_owner));
+      end
+      mag_owed = 1'b0;
+    end
+    if (check_at.exists(now)) begin
+      if (mag_owed) fail($sformatf("magnitude record of visit %0d not written", mag_owner));
+      mag_owner = check_at[now];
+      mag_owed  = !poisoned(mag_owner);
+      if (poisoned(mag_owner)) poisoned_layers[int'(job.fault)]++;
+    end
+
     // Check reports
     if (cnu_term_check_valid !== check_at.exists(now)) begin
       fail($sformatf("check_valid %b, expected %b", cnu_term_check_valid, check_at.exists(now)));
@@ -498,8 +530,13 @@ module nyl_cnu_tb
       write  = visits[visit].writes[j];
       commit = !retire_void_at[now] && !(stop_cycle <= now && visit > stop_visit);
 
-      // A write whose Q FIFO word failed parity retires without committing
+      // A write whose Q FIFO word failed parity retires without committing,
+      // and so does every write of a poisoned layer visit
       if (visit == corrupt_visit && j == corrupt_edge) commit = 1'b0;
+      if (commit && poisoned(visit)) begin
+        commit = 1'b0;
+        poisoned_drops[int'(job.fault)]++;
+      end
 
       if (cnu_sched_retire_column !== ColW'(write.column)) begin
         fail($sformatf("retire column %0d, expected %0d", cnu_sched_retire_column, write.column));
@@ -549,13 +586,22 @@ module nyl_cnu_tb
           seen_sign_skips += write.sign_skips;
           if (visits[visit].iteration > Thresholds) seen_late_commits++;
         end
+        // Lane counts of a visit whose values are moot follow its own masks
         want_useful++;
-        foreach (write.sign_mask[lane]) want_sign += write.sign_mask[lane];
-        foreach (write.mask[lane]) want_post += write.mask[lane];
+        if (values_valid(visit)) begin
+          foreach (write.sign_mask[lane]) want_sign += write.sign_mask[lane];
+          foreach (write.mask[lane]) want_post += write.mask[lane];
+        end else begin
+          want_sign += $countones(u_dut.sign_mask_w5);
+          want_post += $countones(core_banks_wr_mask);
+        end
         if (retire_last_at[now]) want_mag += Lanes;
       end
     end else if (core_banks_wr_en !== 1'b0) begin
       fail("bank write outside a retire");
+    end
+    if (u_dut.u_sign_mem.wr_en !== core_banks_wr_en) begin
+      fail($sformatf("sign write %b with bank write %b", u_dut.u_sign_mem.wr_en, core_banks_wr_en));
     end
 
     // Bank array, with read-before-write in the same cycle
@@ -735,6 +781,28 @@ module nyl_cnu_tb
   // Job completion
   // ===========================================================================
 
+  function automatic void compare_bank(int post[], bit frozen[]);
+    for (int column = 0; column < job.code.cols; column++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        int b;
+        b = column * Lanes + lane;
+        if (bank[column][lane].post !== nyl_post_t'(post[b]) ||
+            (EarlyDecision && bank[column][lane].frozen !== frozen[b])) begin
+          fail($sformatf(
+               "bank column %0d lane %0d holds %0d, expected %0d",
+               column,
+               lane,
+               $signed(
+                   bank[column][lane].post
+               ),
+               post[b]
+               ));
+          return;
+        end
+      end
+    end
+  endfunction
+
   task automatic finish_job();
     // Wait for the stop and the drain
     while (!(stop_issued && !events_pending() && cnu_sched_quiet === 1'b1 &&
@@ -748,44 +816,42 @@ module nyl_cnu_tb
     repeat (PopcountSettle) @(negedge clk);
     #2;
 
+    if (mag_owed) fail($sformatf("magnitude record of visit %0d not written", mag_owner));
+
     if (job.fault == FaultNone) begin
       if (stop_visit != job.stop_visit) fail("stopped at the wrong visit");
-      for (int column = 0; column < job.code.cols; column++) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          int b;
-          b = column * Lanes + lane;
-          if (bank[column][lane].post !== nyl_post_t'(visits[stop_visit].post_after[b]) ||
-              (EarlyDecision && bank[column][lane].frozen !== visits[stop_visit].frozen_after[b])) begin
-            fail($sformatf(
-                 "bank column %0d lane %0d holds %0d, expected %0d",
-                 column,
-                 lane,
-                 $signed(
-                     bank[column][lane].post
-                 ),
-                 visits[stop_visit].post_after[b]
-                 ));
-            break;
-          end
-        end
+      compare_bank(visits[stop_visit].post_after, visits[stop_visit].frozen_after);
+      checks++;
+    end else if (poisoned(job.fault_visit) && stop_visit < job.fault_visit) begin
+      compare_bank(visits[stop_visit].post_after, visits[stop_visit].frozen_after);
+      checks++;
+    end else if (poisoned(job.fault_visit) && stop_visit == job.fault_visit) begin
+      // The poisoned visit decided the stop, so the bank is as the visit
+      // before it left it
+      if (job.fault_visit == 0) begin
+        compare_bank(job.post, job.frozen);
+      end else begin
+        compare_bank(visits[job.fault_visit-1].post_after, visits[job.fault_visit-1].frozen_after);
       end
       checks++;
-      if (got_useful != want_useful || got_post != want_post || got_sign != want_sign ||
-          got_mag != want_mag) begin
-        fail($sformatf(
-             "counters useful %0d/%0d post %0d/%0d sign %0d/%0d mag %0d/%0d",
-             got_useful,
-             want_useful,
-             got_post,
-             want_post,
-             got_sign,
-             want_sign,
-             got_mag,
-             want_mag
-             ));
-      end
-    end else if (job.fault != FaultVoid) begin
-      if (!perr_seen) fail($sformatf("no parity error for %s", job.fault.name()));
+    end
+    if (job.fault != FaultNone && job.fault != FaultVoid && !perr_seen) begin
+      fail($sformatf("no parity error for %s", job.fault.name()));
+    end
+
+    if (got_useful != want_useful || got_post != want_post || got_sign != want_sign ||
+        got_mag != want_mag) begin
+      fail($sformatf(
+           "counters useful %0d/%0d post %0d/%0d sign %0d/%0d mag %0d/%0d",
+           got_useful,
+           want_useful,
+           got_post,
+           want_post,
+           got_sign,
+           want_sign,
+           got_mag,
+           want_mag
+           ));
     end
 
     if (verbose) begin
@@ -886,6 +952,7 @@ module nyl_cnu_tb
     int     jobs;
     int     reset_job;
     int     reset_issued;
+    int     fault_next;
     cnu_job new_job;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -899,6 +966,10 @@ module nyl_cnu_tb
     seen_sign_skips = 0;
     seen_late_commits = 0;
     seen_ed_off_jobs = 0;
+    foreach (poisoned_layers[kind]) begin
+      poisoned_layers[kind] = 0;
+      poisoned_drops[kind]  = 0;
+    end
     now = 0;
     job = null;
     job_active = 1'b0;
@@ -921,7 +992,8 @@ module nyl_cnu_tb
     #2 rst_n = 1'b1;
     @(negedge clk);
 
-    reset_job = int'($urandom_range(jobs / 2, jobs - 1));
+    reset_job  = int'($urandom_range(jobs / 2, jobs - 1));
+    fault_next = int'($urandom_range(int'(FaultVoid) - int'(FaultPost)));
     for (int index = 0; index < jobs; index++) begin
       cnu_code code;
       fault_e  fault;
@@ -929,7 +1001,12 @@ module nyl_cnu_tb
       code  = (index == reset_job) ? codes[2] : codes[index%codes.size()];
       mode  = int'($urandom_range(4));
       fault = FaultNone;
-      if (index % 7 == 6) fault = fault_e'($urandom_range(int'(FaultPost), int'(FaultVoid)));
+      // Every seventh job takes the next fault kind in turn, from a random
+      // start, so a run of 60 jobs injects each kind at least once
+      if (index % 7 == 6 && index != reset_job) begin
+        fault = fault_e'(int'(FaultPost) + fault_next);
+        fault_next = (fault_next + 1) % (int'(FaultVoid) - int'(FaultPost) + 1);
+      end
       new_job = make_job(
           $sformatf(
               "%0d-%s", index, code.name
@@ -987,6 +1064,18 @@ module nyl_cnu_tb
     end
     $display("early decision: %0d freezes, %0d releases, %0d sign skips, %0d late commits",
              seen_freezes, seen_releases, seen_sign_skips, seen_late_commits);
+
+    // Every read-pass memory must have poisoned a layer visit
+    foreach (poisoned_layers[kind]) begin
+      fault_e fault;
+      fault = fault_e'(kind);
+      if (fault inside {FaultPost, FaultSign, FaultMag, FaultVoid}) begin
+        if (poisoned_layers[kind] == 0)
+          fail($sformatf("no layer visit poisoned by %s", fault.name()));
+        $display("poisoned by %s: %0d layer visits, %0d writes dropped that would have committed",
+                 fault.name(), poisoned_layers[kind], poisoned_drops[kind]);
+      end
+    end
 
     if (checks < jobs) fail($sformatf("only %0d checks ran", checks));
     $display("%s nyl_cnu_tb Lanes=%0d EarlyDecision=%0d seed=%0d jobs=%0d checks=%0d errors=%0d",
