@@ -31,6 +31,13 @@ module nyl_cnu_checker
     input logic                       valid_s1,
     input logic                       void_s1,
     input logic           [ ColW-1:0] column_s1,
+    input logic           [ SeqW-1:0] seq_s1,
+    input logic                       perr_post_s1,
+    input logic                       perr_mag_s3,
+    input logic           [ SeqW-1:0] seq_s3,
+    input logic                       perr_sign_s4,
+    input logic           [ SeqW-1:0] seq_s4,
+    input logic           [ SeqW-1:0] seq_s5,
     input logic                       valid_s5,
     input logic                       slot_s5,
     input logic                       layer_end_s5,
@@ -51,7 +58,8 @@ module nyl_cnu_checker
     input logic                       last_w1,
     input logic                       valid_w5,
     input logic                       void_w5,
-    input logic           [ ColW-1:0] column_w5
+    input logic           [ ColW-1:0] column_w5,
+    input logic           [ SeqW-1:0] seq_w5
 );
 
   // ===========================================================================
@@ -161,6 +169,52 @@ module nyl_cnu_checker
 
   a_corrupt_not_written :
   assert property (@(posedge clk) disable iff (!rst_n) perr_fifo_w1 |-> ##4 !core_banks_wr_en);
+
+  // ===========================================================================
+  // Poisoned layers
+  // ===========================================================================
+
+  // A layer visit that saw a posterior, sign or magnitude parity error in its
+  // read pass, or a void operation, must not write the banks, the sign memory
+  // or its magnitude record. Visits are told apart by seq, which cannot wrap
+  // before the parity stop and the flush that follows it.
+  localparam int unsigned Visits = 2 ** SeqW;
+
+  logic [Visits-1:0] poisoned_q;
+  logic [  SeqW-1:0] mag_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_q <= '0;
+      mag_seq_q  <= '0;
+    end else begin
+      if (sched_cnu_flush) begin
+        poisoned_q <= '0;
+      end else begin
+        if (perr_post_s1 || (valid_s1 && void_s1)) begin
+          poisoned_q[seq_s1] <= 1'b1;
+        end
+        if (perr_mag_s3) begin
+          poisoned_q[seq_s3] <= 1'b1;
+        end
+        if (perr_sign_s4) begin
+          poisoned_q[seq_s4] <= 1'b1;
+        end
+      end
+      if (layer_end_s5) begin
+        mag_seq_q <= seq_s5;
+      end
+    end
+  end
+
+  a_poisoned_no_post_write :
+  assert property (@(posedge clk) disable iff (!rst_n) core_banks_wr_en |-> !poisoned_q[seq_w5]);
+
+  a_poisoned_no_sign_write :
+  assert property (@(posedge clk) disable iff (!rst_n) sign_wr_en |-> !poisoned_q[seq_w5]);
+
+  a_poisoned_no_mag_write :
+  assert property (@(posedge clk) disable iff (!rst_n) mag_write |-> !poisoned_q[mag_seq_q]);
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -278,6 +332,13 @@ bind nyl_cnu nyl_cnu_checker #(
     .valid_s1              (valid_s1),
     .void_s1               (op_s1.void_op),
     .column_s1             (op_s1.column),
+    .seq_s1                (op_s1.seq),
+    .perr_post_s1          (perr_post_s1),
+    .perr_mag_s3           (perr_mag_s3),
+    .seq_s3                (op_s3.seq),
+    .perr_sign_s4          (perr_sign_s4),
+    .seq_s4                (op_s4.seq),
+    .seq_s5                (op_s5.seq),
     .valid_s5              (valid_s5),
     .slot_s5               (op_s5.seq[0]),
     .layer_end_s5          (layer_end_s5),
@@ -298,5 +359,6 @@ bind nyl_cnu nyl_cnu_checker #(
     .last_w1               (entry_w1.last),
     .valid_w5              (valid_w5),
     .void_w5               (entry_w5.void_op),
-    .column_w5             (entry_w5.column)
+    .column_w5             (entry_w5.column),
+    .seq_w5                (entry_w5.seq)
 );
