@@ -367,9 +367,9 @@ MB with the platform's flops, which took 19 minutes and 3.4 GB to build).
 
 The results are given in the table below. They were taken on the sources
 before the check node unit dropped the writes of an operation whose Q FIFO
-word fails parity. Wall times
-were taken on the shared machine with other jobs running, and those of the
-Icarus runs include the compile.
+word fails parity and of a layer visit whose read pass sees a parity error.
+Wall times were taken on the shared machine with other jobs running, and
+those of the Icarus runs include the compile.
 
 =====================================  ==========================  ==========  ===========
 Step                                   Result                      Wall time   Peak memory

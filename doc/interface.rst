@@ -584,7 +584,11 @@ at the next layer boundary. One in the bank being streamed closes the frame
 early. A code table entry whose column is out of range, or in copy B whose
 shift is out of range (section 4.6), is treated as a parity error of the
 copy that read it. No parity error is raised on a word that was not written
-for its current use. The initial syndrome is computed only for a job whose
+for its current use. While a job decodes, no posterior, sign or magnitude
+word is written with a value computed from a word that failed parity. A layer
+visit whose read pass sees a parity error, in any of these memories or in
+copy A, writes nothing, and the performance counters count none of its
+writes. The initial syndrome is computed only for a job whose
 full frame was loaded, so a job that ends without its full frame (aborted while LOADING,
 or a frame of the wrong length) reads no bank word and completes ABORTED or
 INPUT_ERROR.

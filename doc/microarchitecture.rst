@@ -497,9 +497,33 @@ the posterior lanes through ``core_banks_wr_*`` and the sign lanes to the sign
 memory. It retires every slot to the scoreboard at ``w5``. A write of a layer
 after a stop verdict is squashed: it still retires, but writes nothing.
 A write whose Q FIFO word fails parity at ``w1`` is dropped in the same way,
-because its lanes are corrupt and could change a frozen lane. A parity error
-in the read pass is not held back like this, since it reaches the record of
-the whole layer, and the job ends PARITY_ERROR with no payload either way.
+because its lanes are corrupt and could change a frozen lane.
+
+A parity error in the read pass reaches the record of the whole layer, so it
+poisons the layer visit. This holds for a posterior error at ``s1``, a
+magnitude error at ``s3`` of the first operation and a sign error at ``s4``,
+and also for a ``void_op``, whose lanes come from no bank read. A registered
+poison flag follows the operation to ``s5``, is gathered over the layer and
+is queued with the layer's entry in the ready list. Every write-pass slot of
+a poisoned layer visit retires at ``w5`` as usual, so the scoreboard and
+``nyl_term`` see the same pops, retires and flip report, but none of them
+writes the posterior lanes or the sign lanes, and the layer's new magnitude
+record is not written. Only the pops and retires of these slots are counted,
+not their lanes or a magnitude record.
+
+The rule stops at the poisoned layer visit, for two reasons. A value computed
+from the bad word can reach another layer only through the bank, the sign
+memory or the magnitude memory, and the poisoned visit writes none of them,
+so the memories keep the words of its previous visit, which agree with one
+another. A later layer that reads a column of the poisoned layer reads the
+posterior as it was before that layer. Also, the parity error reaches
+``nyl_term`` no later than the poisoned visit's check report, so the stop
+verdict comes no later than that visit's own verdict, and every write of a
+later layer visit is squashed. The check bits and flip flag of a poisoned
+visit are still reported and are computed from the bad word, but they cannot
+end the job other than with PARITY_ERROR, because a pending parity error
+takes priority in the verdict. A Q FIFO parity error drops only its own slot,
+because the Q lanes of an operation feed no other write.
 
 The old record is not used, and its parity not checked, for ``fresh``
 operations. The magnitude memory arbiter gives the per-layer read priority

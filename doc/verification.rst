@@ -133,6 +133,16 @@ The minimal build keeps the flop arrays, so both wrapper variants run in
 ``make test``. The unit test of ``nyl_cnu`` uses the macro models and the core
 test of the ``nyl_sched`` unit test uses the flop arrays.
 
+The ``nyl_cnu`` unit test checks every pop, retire, report and write against
+a sequential model of the algorithm. Every seventh job takes the next fault
+kind in turn: a posterior, sign, magnitude or Q FIFO parity error, or a run of
+void operations. A layer visit hit in its read pass, or holding a void
+operation, must retire every slot with no bank, sign or magnitude record
+write, the lane counters must match the writes made, and when that visit
+decided the stop the bank must equal the model after the visit before it.
+The test fails if a run of 60 jobs poisons no layer visit through one of the
+read-pass memories or void operations.
+
 The ``nyl_sched`` unit test checks the issue cycle and stall count of every
 operation against an issue model of the rules of the microarchitecture
 specification, section 4.2, on the codes of ``dv/tests/cases`` and on random

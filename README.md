@@ -145,7 +145,7 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
 | Layout of `nyl_sched` with one scoreboard bit per column, same figures | 7,592 cells, 907.9 um2, +739.7, +906.5, +31.2, +0.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | Layout of `nyl_ingest` (Z = 32), same figures | 10,716 cells, 1,199.4 um2, +390.9, +739.1, +54.2, -1.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
-| Reduced build netlist (103,478 cells, sources before the Q FIFO parity write drop) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
+| Reduced build netlist (103,478 cells, sources before the parity write drops) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, `reduced_smoke` seed 31 (76 jobs) with port checks against the reference model | passes (66 SUCCESS, 2 CRC_FAIL, 8 LIMIT in 29,635 cycles) | passes | `make gls` (`gls-decode`) |
 
 ## Known issues
@@ -157,13 +157,13 @@ fails, or a weakness found in review, with its reason.
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete | `nyl_term`, `nyl_out` and `nyl_sched` (with one scoreboard bit per column) pass. `nyl_ingest` routed with no violation but missed hold at the fast corner by 1.8 ps on two flop-to-port paths, because its ports were timed against 150 ps of clock latency while its tree reaches the first flop after 66.8 ps. The constraints now take 100 ps, and the layout was not repeated. `nyl_banks` has no routed result after two attempts: the router was stopped by the kernel for want of memory at 7.3 GB, 58 minutes into its first pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired, and was stopped in its first detailed routing pass (2,334 violations at 60 %). `nyl_cnu`, taken at Z = 16 because it is above the cell limit at Z = 32, stopped in clock tree synthesis when hold repair reached its buffer limit (914 endpoints, 5,773 buffers). `nyl_code_table`, laid out with the automatic macro placer of the earlier configuration, was stopped by the kernel for want of memory at 8.2 GB, 70 % into its first detailed routing pass with 654 violations. A layout of `nyl_sched` with the column counts (13,816 cells after synthesis) had 3,618 violations after its first detailed routing pass and had not finished when these figures were taken. |
-| Full-size synthesis not repeated on the final sources | The full-size run that met setup came before the scheduler's column counts, the reset job queue descriptors and the masked first-visit sign. `nyl_sched` alone meets setup by 598.7 ps with the counts. The reset descriptors add no logic to a path, and the masked sign adds one gate ahead of the read stage's adder, on paths that had at least 993.6 ps of slack in that run. |
+| Full-size synthesis not repeated on the final sources | The full-size run that met setup came before the scheduler's column counts, the reset job queue descriptors, the masked first-visit sign and the poisoned layer visits of the check node unit. `nyl_sched` alone meets setup by 598.7 ps with the counts. The reset descriptors add no logic to a path, and the masked sign adds one gate ahead of the read stage's adder, on paths that had at least 993.6 ps of slack in that run. The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. |
 | Gate-level runs cover one top-level test | `make gls` runs `reduced_smoke` on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. The runs are zero-delay, routed netlists are not simulated, and tests that read internal probes or inject faults cannot run on a netlist. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
 | Repeated columns not checked end to end | The interface specification admits a row that repeats a column and states its outcome, and the scheduler proof and unit test check its read-after-write order and issue cycles. The reference model refuses such a table, so no top-level test decodes one against the model. |
 | Unwritten code table entries can decode wrongly | An entry that firmware never wrote holds random data. Bad parity or a column or shift out of range ends the job PARITY_ERROR, but an in-range entry with good parity decodes another code, and only the zero syndrome and the CRC guard its pass flag. The scheduler checks the column but not the shift of copy A, because it has no lane count, so a copy A shift of Z or more that copy B does not share is taken modulo Z. |
-| Writes after a read-pass parity error | An operation whose Q FIFO word fails parity writes nothing, but a parity error in the posterior, sign or magnitude read of the read pass corrupts the layer's record, and the write pass of that layer can still commit lanes computed from it before the job stops. The job ends PARITY_ERROR and sends no frame, so no payload is affected, and the bank is loaded afresh for the next codeword. |
+| Writes after a parity error while decoding | A layer visit whose read pass sees a parity error in the posterior, sign or magnitude memory, or in code table copy A, retires its slots but writes no posterior lane, sign word or magnitude record, and a slot whose Q FIFO word fails parity writes nothing, so no core memory is written with a value computed from a word that failed parity. The check bits and flip flag of the poisoned visit are still computed from the bad word and reported, but a pending parity error takes priority, so the job can only end PARITY_ERROR. After a Q FIFO error the other slots of that layer and its magnitude record are still written, so the memories of the failed job no longer agree with one another. The job sends no frame, and the bank is loaded afresh for the next codeword. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
