@@ -512,7 +512,7 @@ module nyl_cnu
   // An operation whose Q FIFO word failed parity at w1 still retires at w5 but
   // writes neither the banks nor the sign memory, because its lanes are corrupt.
   // Every operation of a poisoned layer is dropped in the same way. Both flags
-  // meet in one flop, so the commit has no more terms than before.
+  // meet in one flop to keep the commit to four terms.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrupt_w2 <= 1'b0;

@@ -446,10 +446,10 @@ module nyl_cnu_tb
 
     // Magnitude records, owned by the layer end before the write
     if (u_dut.u_mag_mem.en === 1'b1 && u_dut.u_mag_mem.we === 1'b1) begin
-      if (!mag_owed) begin
-        fail($sformatf("magnitude write with none owed (last layer end visit %0d)", mag_owner));
-      end else if (poisoned(mag_owner)) begin
+      if (poisoned(mag_owner)) begin
         fail($sformatf("magnitude record of poisoned visit %0d written", mag_owner));
+      end else if (!mag_owed) begin
+        fail($sformatf("magnitude write with none owed (last layer end visit %0d)", mag_owner));
       end
       mag_owed = 1'b0;
     end
