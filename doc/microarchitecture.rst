@@ -513,17 +513,19 @@ not their lanes or a magnitude record.
 
 The rule stops at the poisoned layer visit, for two reasons. A value computed
 from the bad word can reach another layer only through the bank, the sign
-memory or the magnitude memory, and the poisoned visit writes none of them,
-so the memories keep the words of its previous visit, which agree with one
-another. A later layer that reads a column of the poisoned layer reads the
-posterior as it was before that layer. Also, the parity error reaches
-``nyl_term`` no later than the poisoned visit's check report, so the stop
-verdict comes no later than that visit's own verdict, and every write of a
-later layer visit is squashed. The check bits and flip flag of a poisoned
-visit are still reported and are computed from the bad word, but they cannot
-end the job other than with PARITY_ERROR, because a pending parity error
-takes priority in the verdict. A Q FIFO parity error drops only its own slot,
-because the Q lanes of an operation feed no other write.
+memory or the magnitude memory, and the poisoned visit writes none of them. A
+later layer that reads a column of the poisoned layer reads the posterior as
+it was before that layer. Also, the parity error reaches ``nyl_term`` no
+later than the poisoned visit's check report, so the stop verdict comes no
+later than that visit's own verdict, and every write of a later layer visit
+is squashed. The poisoned layer is not read again in the job, because a code
+has at least four rows, so its next visit could issue only after the write
+passes of two later layers, which end after the stop. The check bits and flip
+flag of a poisoned visit are still reported and are computed from the bad
+word, but they cannot end the job other than with PARITY_ERROR, because a
+pending parity error takes priority in the verdict. A Q FIFO parity error
+drops only its own slot, because the Q lanes of an operation feed no other
+write.
 
 The old record is not used, and its parity not checked, for ``fresh``
 operations. The magnitude memory arbiter gives the per-layer read priority
