@@ -409,9 +409,11 @@ MB with the platform's flops, which took 19 minutes and 3.4 GB to build).
 -----------
 
 The results of one ``make gls`` are given in the table below. They were
-taken on the current sources. Wall times were taken on the shared machine
-with other jobs running, and those of the Icarus runs include the compile.
-The peak memory of the Icarus runs is that of the whole ``make gls``.
+taken on the sources before the check node unit dropped the writes of a
+layer visit whose read pass sees a parity error. Wall times were taken on
+the shared machine with other jobs running, and those of the Icarus runs
+include the compile. The peak memory of the Icarus runs is that of the whole
+``make gls``.
 
 =====================================  ==========================  ==========  ===========
 Step                                   Result                      Wall time   Peak memory
