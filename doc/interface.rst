@@ -375,7 +375,9 @@ not count. ``PERF_USEFUL`` counts circulant reads that belong to a layer
 whose writes commit. ``PERF_STALL`` counts cycles in which a read was ready but
 held by a read-after-write hazard. ``PERF_POST_WR`` and ``PERF_SIGN_WR`` count
 lanes written in the posterior banks by the core and in the sign memory.
-``PERF_MAG_WR`` counts lanes of magnitude records written. ``PERF_JOBS``
+``PERF_MAG_WR`` adds Z for each layer visit whose last circulant commits its
+writes. A record written in a visit that is squashed by a stop, or whose last
+circulant fails its Q FIFO parity check, is not counted. ``PERF_JOBS``
 counts completion records.
 
 5. Streams
