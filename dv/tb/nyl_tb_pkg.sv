@@ -1306,6 +1306,9 @@ package nyl_tb_pkg;
         fail($sformatf("code %s has Z %0d, the build has %0d lanes", name, loaded.z, lanes));
         finish_test();
       end
+
+      // Operating points are looked up by this name, not by the file path
+      loaded.name = name;
       codes[name] = loaded;
       return loaded;
     endfunction

@@ -33,13 +33,17 @@ function automatic real error_rate(string code_name, nyl_rate_e level);
         default:  return 0.004;
       endcase
     end
-    default: begin
+    "small", "small_hazard": begin
       case (level)
         RateLow:  return 0.005;
         RateMid:  return 0.02;
         RateHigh: return 0.03;
         default:  return 0.012;
       endcase
+    end
+    default: begin
+      fail($sformatf("no raw error rates for code %s", code_name));
+      return 0.0;
     end
   endcase
 endfunction

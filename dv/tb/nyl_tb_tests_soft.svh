@@ -20,7 +20,11 @@ function automatic real recovery_snr(string code_name);
   case (code_name)
     "default":  return 6.5;
     "low_rate": return 6.0;
-    default:    return 4.0;
+    "small":    return 4.0;
+    default: begin
+      fail($sformatf("no recovery SNR for code %s", code_name));
+      return 4.0;
+    end
   endcase
 endfunction
 
