@@ -171,5 +171,4 @@ fails, or a weakness found in review, with its reason.
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Companion blocks not built | The read-threshold tracking engine and the cross-die XOR parity rebuild engine are separate blocks, each usable alone, and are not part of this repository. |
-| Some tests draw harsher error rates than intended | `fault_in_loading`, `fault_in_output`, `abort_output`, `parity_load` and `limit_max` look up their raw error rate by the code's file path, so on 256-lane builds they use the rates of the small code (0.005 instead of 0.0002 for the low rate). They still pass. |
 | Three request-meeting rules have no directed test | A clear that meets a new sticky event, a submit in the cycle a frame clears its tag's fence, and a fence set and cleared in one cycle (interface specification, section 6.5) are reached only by chance in random traffic. |
