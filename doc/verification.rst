@@ -39,6 +39,7 @@ File                          Contents
 ``nyl_tb_tests_faults.svh``   Parity fault injection
 ``nyl_tb_tests_release.svh``  Table limits, interrupts, full queues, submit rules, broken
                               tables and APB transfers across reset
+``nyl_tb_tests_meet.svh``     Requests that meet on a sticky bit or a tag fence
 ``nyl_tb.f``                  File list of the testbench and the model
 ``nyl_tb.vlt``                Lint waivers for testbench and model sources
 ============================  ===============================================================
@@ -592,6 +593,50 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        (refused with ``SUBMIT_CODE``, no job queued).
      - Interface specification, sections 3 and 4; reset requirements
      - minimal, reduced
+   * - ``sticky_meet``
+     - With only ``ERROR`` enabled, ``irq`` follows ``ERR_STATUS``. A W1C
+       clear of a set bit gives the cycles from an access cycle to the fall
+       of ``irq``. A fenced one-beat frame is discarded with the bits clear,
+       and the rise of ``irq`` less that latency gives the cycle of its
+       ``UNKNOWN_FRAME``, counted from the beat's handshake. In seven rounds
+       ``UNKNOWN_FRAME`` is set by such a discard, the tag is fenced again,
+       and a clear of the bit is aimed from three cycles before to three
+       after the next discard's event, with the event taken from the
+       handshake in each round. ``irq`` must fall and rise again for a
+       clear before the event, stay high for a clear in its cycle and fall
+       for good after it, and ``ERR_STATUS`` must read the bit set in the
+       first two cases. At least one clear must fall in the cycle of the
+       event.
+     - Interface specification, sections 4.5 and 6.5
+     - default, reduced
+   * - ``unfence_meet``
+     - The latencies of ``sticky_meet`` are measured, and in seven rounds a
+       submit of a fenced tag is aimed from three cycles before to three
+       after the discard of a one-beat frame with that tag, whose cycle is
+       that of its ``UNKNOWN_FRAME``. The submit must be refused with
+       ``SUBMIT_FENCED`` in and before that cycle and accepted after it, and
+       ``irq`` must rise once, with the first of the two sticky bits. An
+       accepted job is aborted while QUEUED. At least one submit must fall
+       in the cycle of the discard.
+     - Interface specification, sections 6.3 and 6.5
+     - default, reduced
+   * - ``fence_meet``
+     - A first beat of the second job, held while the first job waits,
+       flushes the first job with INPUT_ERROR and fences its tag. The flush
+       cycle is found at the ports with an ``ABORT`` of the first job swept
+       from one cycle before to seven after the beat's handshake: the job
+       ends ABORTED before the flush cycle and INPUT_ERROR in it and after
+       it, and the test fails unless the sweep shows both in one step. A
+       ``TAG_RELEASE`` of the tag is then aimed from two cycles before to
+       two after the flush cycle. A submit of the tag after the flushed job
+       completes must be refused with ``SUBMIT_FENCED`` when the release
+       came in or before the flush cycle, and accepted after it. At least
+       one release must fall in the flush cycle. The second job decodes in
+       every round. A release in the cycle after the flush cycle also
+       leaves the tag fenced in both builds, so both runs fail and are
+       marked known in ``dv/tests/ci.list``.
+     - Interface specification, sections 6.3 and 6.5
+     - default, reduced
 
 3.1 Fault hooks
 ---------------
@@ -802,11 +847,28 @@ checks of section 2 run in every test and are named by their check name.
        start with random contents
    * - Requests that meet
      - ``queue_traffic``, ``code_writes``, ``submit_rules``,
-       ``abort_flush``, ``abort_offered``, ``abort_output``
-     - The outcomes of the interface specification, section 6.5. Three of
-       its rows have no directed test: an ``ERR_STATUS`` clear in the cycle
-       its bit is set again, a submit in the cycle a frame clears the tag's
-       fence, and a fence set and cleared in one cycle
+       ``abort_flush``, ``abort_offered``, ``abort_output``,
+       ``sticky_meet``, ``unfence_meet``, ``fence_meet``
+     - The outcomes of the interface specification, section 6.5
+   * - Requests that meet, ``ERR_STATUS`` clear in the cycle its bit is
+       set again
+     - ``sticky_meet`` (default, reduced)
+     - The bit stays set and ``irq`` stays high. The cycle of the event is
+       taken from ``irq`` and the beat handshake, and the test fails when
+       no clear meets it
+   * - Requests that meet, submit in the cycle a frame clears the tag's
+       fence
+     - ``unfence_meet`` (default, reduced)
+     - Refused with ``SUBMIT_FENCED`` up to and including the cycle of the
+       discard, accepted after it. The discard is timed by its
+       ``UNKNOWN_FRAME``, and the test fails when no submit meets it
+   * - Requests that meet, fence set and cleared for one tag in one cycle
+     - ``fence_meet`` (default, reduced)
+     - A ``TAG_RELEASE`` in the cycle a flush fences the tag leaves it
+       fenced. The flush cycle is located by the ABORT outcome at the
+       ports, and the test fails when no release meets it. It fails on a
+       release in the cycle after the flush, which also leaves the tag
+       fenced (known failure)
 
 4. Cover points
 ===============

@@ -1608,6 +1608,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_review.svh"
   `include "nyl_tb_tests_table.svh"
   `include "nyl_tb_tests_release.svh"
+  `include "nyl_tb_tests_meet.svh"
 
   // Every test is called from a class task of its own. Verilator inlines
   // package tasks into their caller, and one call site for every test made
@@ -1661,6 +1662,9 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(submit_rules,   test_submit_rules(env))
   `NYL_TEST_RUNNER(bad_table,      test_bad_table(env))
   `NYL_TEST_RUNNER(reset_apb,      test_reset_apb(env))
+  `NYL_TEST_RUNNER(sticky_meet,    test_sticky_meet(env))
+  `NYL_TEST_RUNNER(unfence_meet,   test_unfence_meet(env))
+  `NYL_TEST_RUNNER(fence_meet,     test_fence_meet(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1721,6 +1725,9 @@ package nyl_tb_pkg;
       "submit_rules":   nyl_run_submit_rules::run(env);
       "bad_table":      nyl_run_bad_table::run(env);
       "reset_apb":      nyl_run_reset_apb::run(env);
+      "sticky_meet":    nyl_run_sticky_meet::run(env);
+      "unfence_meet":   nyl_run_unfence_meet::run(env);
+      "fence_meet":     nyl_run_fence_meet::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;
