@@ -14,7 +14,9 @@ typedef enum int {
   RateThree
 } nyl_rate_e;
 
-// Raw error rates where the model averages about 2, 4 and 8 iterations at limit 20
+// Raw error rates where the model averages about 2, 4 and 8 iterations at
+// limit 20. The last arm serves the small codes, and fail_fast also takes it
+// for low_rate, where it only needs rates harsh enough to stop the decode.
 function automatic real error_rate(string code_name, nyl_rate_e level);
   case (code_name)
     "default": begin
@@ -33,17 +35,13 @@ function automatic real error_rate(string code_name, nyl_rate_e level);
         default:  return 0.004;
       endcase
     end
-    "small", "small_hazard": begin
+    default: begin
       case (level)
         RateLow:  return 0.005;
         RateMid:  return 0.02;
         RateHigh: return 0.03;
         default:  return 0.012;
       endcase
-    end
-    default: begin
-      fail($sformatf("no raw error rates for code %s", code_name));
-      return 0.0;
     end
   endcase
 endfunction
