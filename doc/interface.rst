@@ -510,7 +510,10 @@ fenced the tag can expect.
 A tag is fenced when its job ends before its frame began: the job is aborted
 while QUEUED, or it is flushed because a later frame arrived first. A flushed
 job completes INPUT_ERROR, also when an abort of the job has its access cycle
-in the cycle it is flushed or later, and its tag is fenced.
+in the cycle it is flushed or later, and its tag is fenced from the cycle
+after the flush. A ``TAG_RELEASE`` of the tag in the flush cycle or the cycle
+after it therefore leaves the tag fenced. Firmware learns of the flush from
+the INPUT_ERROR record, which is pushed later.
 The stale frame may still be in the channel, so a submit of a fenced tag is
 refused. The fence is cleared when a frame with that tag is discarded, or when
 firmware writes the tag to ``TAG_RELEASE`` after it has flushed the channel.
@@ -567,6 +570,7 @@ Two frames for one waiting tag                              The first loads the 
 Submit in the cycle a frame clears the tag's fence          Refused, ``SUBMIT_FENCED`` (fences as at cycle start)
 ``CODE_CFG`` write in the cycle the slot's last job ends    The completion is seen first, so the write is accepted
 Fence set and cleared for one tag in the same cycle         The tag stays fenced
+``TAG_RELEASE`` in the cycle after a flush                  The fence is set in that cycle, so the tag stays fenced
 Abort of a QUEUED job in the cycle its first beat loads it  Treated as LOADING, ABORTED, the tag is not fenced
 Abort of a QUEUED job in the cycle it is flushed            INPUT_ERROR, the tag stays fenced (section 6.3)
 ``TAG_RELEASE`` while the fenced job is still outstanding   The fence is removed

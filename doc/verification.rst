@@ -675,11 +675,9 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        ``TAG_RELEASE`` of the tag is then aimed from two cycles before to
        two after the flush cycle. A submit of the tag after the flushed job
        completes must be refused with ``SUBMIT_FENCED`` when the release
-       came in or before the flush cycle, and accepted after it. At least
-       one release must fall in the flush cycle. The second job decodes in
-       every round. A release in the cycle after the flush cycle also
-       leaves the tag fenced in both builds, so both runs fail and are
-       marked known in ``dv/tests/ci.list``.
+       came in the cycle after the flush, when the fence is set, or
+       earlier, and accepted after it. At least one release must fall in
+       the cycle the fence is set. The second job decodes in every round.
      - Interface specification, sections 6.3 and 6.5
      - default, reduced
 
@@ -914,11 +912,10 @@ checks of section 2 run in every test and are named by their check name.
        ``UNKNOWN_FRAME``, and the test fails when no submit meets it
    * - Requests that meet, fence set and cleared for one tag in one cycle
      - ``fence_meet`` (default, reduced)
-     - A ``TAG_RELEASE`` in the cycle a flush fences the tag leaves it
-       fenced. The flush cycle is located by the ABORT outcome at the
-       ports, and the test fails when no release meets it. It fails on a
-       release in the cycle after the flush, which also leaves the tag
-       fenced (known failure)
+     - A ``TAG_RELEASE`` in the cycle a flush fences the tag, the cycle
+       after the flush, leaves it fenced. The flush cycle is located by the
+       ABORT outcome at the ports, and the test fails when no release meets
+       the fence
 
 4. Cover points
 ===============

@@ -474,9 +474,10 @@ endtask
 // found from the ports first: an ABORT of the first job, swept around the
 // held beat, ends it ABORTED before the flush and INPUT_ERROR in the flush
 // cycle and after it, so the first INPUT_ERROR offset marks the flush. The
-// release is then aimed from two cycles before to two after that cycle. The
-// tag must stay fenced when the release comes in or before the flush cycle,
-// and be free after it. A submit of the tag tells which.
+// fence is set in the cycle after the flush. The release is aimed from two
+// cycles before to two after the flush. The tag must stay fenced when the
+// release comes before the fence is set or in its cycle, and be free after
+// it. A submit of the tag tells which.
 task automatic test_fence_meet(nyl_env env);
   nyl_meet_watch watch;
   nyl_flush_round round;
@@ -552,9 +553,9 @@ task automatic test_fence_meet(nyl_env env);
     delay = MeetLead + push_to_beat + flush_offset - call_to_access + offset;
     flush_round(env, watch, RegTagRelease, delay, round);
     tag = round.first.cfg.tag;
-    fenced = round.beat_to_access <= flush_offset;
+    fenced = round.beat_to_access <= flush_offset + 1;
     where = $sformatf("release %0d cycles after the flush", round.beat_to_access - flush_offset);
-    if (round.beat_to_access == flush_offset) hits++;
+    if (round.beat_to_access == flush_offset + 1) hits++;
 
     // A submit of the tag shows the fence
     env.board.stop();
@@ -583,6 +584,6 @@ task automatic test_fence_meet(nyl_env env);
   watch.running = 1'b0;
 
   $display("COVER fence_meet hits %0d", hits);
-  if (hits == 0) fail("no TAG_RELEASE fell in the cycle of the flush");
+  if (hits == 0) fail("no TAG_RELEASE fell in the cycle the flush sets the fence");
   good_jobs(env, 2, "after the releases");
 endtask

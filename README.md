@@ -170,5 +170,4 @@ fails, or a weakness found in review, with its reason.
 | CI takes longer than half an hour | `make coverage` runs the whole top-level list again on instrumented builds, and `make mutants` builds a copy of the RTL per mutant. The last CI run before the tests of this release took 2,734 s, and this release adds 26 top-level runs and a longer scheduler proof. Sharing the top-level runs between `make test` and `make coverage` would remove most of the repeat. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
-| A release in the cycle after a flush is lost | The interface specification fences the tag of a job flushed by a later frame (section 6.3), and an abort of the job ends it INPUT_ERROR from the flush cycle on. `fence_meet` finds that cycle at the ports from the abort outcome and aims `TAG_RELEASE` around it. A release in the flush cycle leaves the tag fenced, as section 6.5 gives, but so does a release in the next cycle, and only one two cycles after the flush frees the tag. A diagnostic run of the reduced build (seed 106) that printed the hand-overs of the microarchitecture specification showed `ingest_jobq_fence_set_valid` one cycle after the job is taken, so the release meets the fence request a cycle late. Either the fence is set in the flush cycle or the specification must say that it follows one cycle later. `fence_meet` fails in the default and reduced builds and is marked known. |
 | Companion blocks not built | The read-threshold tracking engine and the cross-die XOR parity rebuild engine are separate blocks, each usable alone, and are not part of this repository. |
