@@ -289,6 +289,16 @@ module nyl_ram_1r1w #(
   localparam int unsigned TileSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
   localparam int unsigned CopyTiles = 4;
   localparam int unsigned ColGroups = (ColTiles + CopyTiles - 1) / CopyTiles;
+  localparam int unsigned Ports = 2;
+  localparam int unsigned WritePort = 0;
+  localparam int unsigned ReadPort = 1;
+  localparam bit [Ports-1:0] PortCopied = {RdStage, WrEarly};
+
+  typedef struct packed {
+    logic                 en;
+    logic [TileSelW-1:0]  tile;
+    logic [TileAddrW-1:0] addr;
+  } pin_request_t;
 
 `ifndef SYNTHESIS
   // Fault flips queued per tile, applied by the tile block in the same step
@@ -321,6 +331,47 @@ module nyl_ram_1r1w #(
     assign rd_tile         = TileSelW'(int'(mem_rd_row) >> TileAddrW);
     assign rd_request_tile = TileSelW'(int'(rd_row) >> TileAddrW);
 
+    // Pin copies
+    // A copied port (the write pins with WrEarly, the read pins with RdStage)
+    // gives every group of CopyTiles tiles its own registered enable and
+    // address, so that one flop drives the pins of a few tiles only
+    pin_request_t [Ports-1:0]                                             pin_request;
+    logic         [Ports-1:0][RowTiles-1:0][ColGroups-1:0]                pin_en_q;
+    logic         [Ports-1:0][RowTiles-1:0][ColGroups-1:0][TileAddrW-1:0] pin_addr_q;
+
+    assign pin_request[WritePort] = '{en: wr_en, tile: wr_tile, addr: TileAddrW'(wr_row)};
+    assign pin_request[ReadPort]  = '{en: rd_en, tile: rd_request_tile, addr: TileAddrW'(rd_row)};
+
+    for (genvar port = 0; port < Ports; port++) begin : gen_pin_copy
+      if (PortCopied[port]) begin : gen_copy
+        for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_row
+          for (genvar group = 0; group < ColGroups; group++) begin : gen_group
+            (* keep *) logic                 en_q;
+            (* keep *) logic [TileAddrW-1:0] addr_q;
+
+            (* keep *)
+            always_ff @(posedge clk or negedge rst_n) begin
+              if (!rst_n) begin
+                en_q   <= 1'b0;
+                addr_q <= '0;
+              end else begin
+                en_q <= pin_request[port].en && (pin_request[port].tile == TileSelW'(row));
+                if (pin_request[port].en) begin
+                  addr_q <= pin_request[port].addr;
+                end
+              end
+            end
+
+            assign pin_en_q[port][row][group]   = en_q;
+            assign pin_addr_q[port][row][group] = addr_q;
+          end
+        end
+      end else begin : gen_no_copy
+        assign pin_en_q[port]   = '0;
+        assign pin_addr_q[port] = '0;
+      end
+    end
+
     // Tile enables and masks
     for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_write
       if (WrStage) begin : gen_stage
@@ -351,29 +402,8 @@ module nyl_ram_1r1w #(
         assign tile_waddr[row]    = {ColGroups{TileAddrW'(mem_wr_row)}};
         assign tile_row_mask[row] = row_mask_q;
       end else if (WrEarly) begin : gen_early
-        // Every group of CopyTiles tiles keeps its own registered enable and
-        // address, so that one flop drives the write pins of a few tiles only
-        for (genvar group = 0; group < ColGroups; group++) begin : gen_group
-          (* keep *) logic                 wen_q;
-          (* keep *) logic [TileAddrW-1:0] waddr_q;
-
-          (* keep *)
-          always_ff @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              wen_q   <= 1'b0;
-              waddr_q <= '0;
-            end else begin
-              wen_q <= wr_en && (wr_tile == TileSelW'(row));
-              if (wr_en) begin
-                waddr_q <= TileAddrW'(wr_row);
-              end
-            end
-          end
-
-          assign tile_wen[row][group]   = wen_q;
-          assign tile_waddr[row][group] = waddr_q;
-        end
-
+        assign tile_wen[row]      = pin_en_q[WritePort][row];
+        assign tile_waddr[row]    = pin_addr_q[WritePort][row];
         assign tile_row_mask[row] = mem_wr_row_mask;
       end else begin : gen_direct
         assign tile_wen[row]      = {ColGroups{wr_en && (wr_tile == TileSelW'(row))}};
@@ -396,26 +426,8 @@ module nyl_ram_1r1w #(
     for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_read
       for (genvar group = 0; group < ColGroups; group++) begin : gen_group
         if (RdStage) begin : gen_stage
-          // Every group of CopyTiles tiles keeps its own registered enable and
-          // address, so that one flop drives the read pins of a few tiles only
-          (* keep *) logic                 ren_q;
-          (* keep *) logic [TileAddrW-1:0] raddr_q;
-
-          (* keep *)
-          always_ff @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              ren_q   <= 1'b0;
-              raddr_q <= '0;
-            end else begin
-              ren_q <= rd_en && (rd_request_tile == TileSelW'(row));
-              if (rd_en) begin
-                raddr_q <= TileAddrW'(rd_row);
-              end
-            end
-          end
-
-          assign tile_ren[row][group]   = ren_q;
-          assign tile_raddr[row][group] = raddr_q;
+          assign tile_ren[row][group]   = pin_en_q[ReadPort][row][group];
+          assign tile_raddr[row][group] = pin_addr_q[ReadPort][row][group];
         end else begin : gen_direct
           assign tile_ren[row][group]   = mem_rd_en && (rd_tile == TileSelW'(row));
           assign tile_raddr[row][group] = TileAddrW'(mem_rd_row);
@@ -462,7 +474,7 @@ module nyl_ram_1r1w #(
     assign rd_row_word = RowW'(tile_rdata[rd_tile_q]);
 
     logic unused_flops;
-    assign unused_flops = ^{mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask, rd_request_tile};
+    assign unused_flops = ^{mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask, pin_request, pin_en_q, pin_addr_q};
   end
 `endif
 
