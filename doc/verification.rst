@@ -997,6 +997,11 @@ testbench were hit. The points not hit are the saturation arms of the
 ``nyl_cnu_read`` and ``nyl_cnu_write`` adders and the ``return`` arms of
 ``nyl_sched`` described in 4.1.
 
+The row of ``nyl_ram_1r1w.sv`` and the totals were measured before the
+write and read pin copies of that wrapper were made one generate loop. The
+change leaves the logic as it was but can change the number of points in the
+file, and coverage has not been run on it since.
+
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded
 ======================  ==========  =======  ==========  =======  ========
