@@ -474,7 +474,9 @@ module nyl_ram_1r1w #(
     assign rd_row_word = RowW'(tile_rdata[rd_tile_q]);
 
     logic unused_flops;
-    assign unused_flops = ^{mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask, pin_request, pin_en_q, pin_addr_q};
+    assign unused_flops = ^{
+      mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask, pin_request, pin_en_q, pin_addr_q
+    };
   end
 `endif
 
