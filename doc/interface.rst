@@ -261,7 +261,8 @@ in bits 7:0. With bit 8 set it aborts every outstanding job and bits 7:0 are
 ignored. An abort that names no outstanding job (or, with bit 8 set, finds no
 job outstanding) sets ``ERR_STATUS.ABORT_MISS``. Aborting a job that is
 already aborted has no further effect. The outcome depends on the job's state
-as described in section 6.4.
+as described in section 6.4. A write to ``ABORT`` with all four strobes set
+always completes without ``pslverr``, also when it sets ``ABORT_MISS``.
 
 A write to ``TAG_RELEASE`` clears the fence of the tag in bits 7:0. Releasing
 a tag that is not fenced has no effect.
@@ -296,9 +297,13 @@ Bit   Name                 Set when
 7     ``BAD_ACCESS``       Unmapped offset, RO write or partial strobe
 8     ``UNKNOWN_FRAME``    An input frame matched no waiting job and was dropped
 9     ``ABORT_MISS``       An abort named no outstanding job
-10    ``LATE_ABORT``       An abort arrived after the job's TLAST beat was presented
+10    ``LATE_ABORT``       The completion of a job aborted too late was pushed
 11    ``POP_EMPTY``        A pop found the completion queue empty
 ====  ===================  ========================================================
+
+``LATE_ABORT`` is set in the cycle the completion record of a job aborted too
+late (section 6.4) is pushed into the completion queue, not in the cycle of
+the abort. While the record waits for queue space the bit stays clear.
 
 4.6 Code slots
 --------------
@@ -306,14 +311,19 @@ Bit   Name                 Set when
 A code is held in a slot as a header and a table of nonzero circulants. The
 header fields are given in the table below.
 
-===============  =======  ===========  ===============================================
+===============  =======  ===========  ======================================================
 Register         Bits     Field        Meaning
-===============  =======  ===========  ===============================================
+===============  =======  ===========  ======================================================
 CODE_CFG(n)      4:0      ``rows``     Block rows, 4 to 20
-CODE_CFG(n)      15:8     ``cols``     Block columns, rows + 1 to 152
+CODE_CFG(n)      15:8     ``cols``     Block columns, rows + 2 to 152 when Z is 32,
+                                       rows + 1 to 152 when Z is 64 or more
 CODE_CFG(n)      31       ``valid``    The slot can be used by jobs
 CODE_DEG(n, w)   6k+5:6k  ``degree``   Degree of block row 5w + k, k = 0 to 4, 4 to 40
-===============  =======  ===========  ===============================================
+===============  =======  ===========  ======================================================
+
+The lower bound of ``cols`` keeps at least one payload bit ahead of the CRC,
+because the (cols - rows) x Z information bits end with the 32-bit CRC
+(section 5.2).
 
 The table holds the nonzeros of the code in processing order, layer by layer.
 Layer l takes the ``degree[l]`` entries that follow those of layers 0 to l-1,
@@ -332,8 +342,9 @@ valid bit is clear (otherwise ``CODE_LOCKED``), and a ``CT_DATA`` write with
 an entry index of 800 or more is refused with ``CODE_HEADER``. A write to
 ``CODE_CFG`` is refused while any outstanding job uses the slot, whatever the
 data. A write to ``CODE_CFG`` that sets the valid bit is refused when ``rows``
-or ``cols`` is out of range or any of the first ``rows`` degrees is out of
-range. Each refusal completes with ``pslverr``, sets ``CODE_LOCKED`` or
+or ``cols`` is out of range, which includes every header with (cols - rows) x Z
+of 32 or less, or when any of the first ``rows`` degrees is out of range. A
+write that clears the valid bit is not checked. Each refusal completes with ``pslverr``, sets ``CODE_LOCKED`` or
 ``CODE_HEADER`` and changes nothing. Writes to a slot that no outstanding job
 uses take effect while other codes decode, and never disturb them.
 
@@ -529,15 +540,44 @@ LOADING    Completes ABORTED. The rest of the frame is discarded.
 READY      Completes ABORTED without entering the core.
 DECODING   Stops at the next layer boundary. The bank is released after the
            core drains. Completes ABORTED.
-OUTPUT     Before the TLAST beat is presented, the frame closes early (or
-           is not sent, when no beat was presented yet) and the job
-           completes ABORTED. After it, including while the completion waits
-           for queue space, the abort is too late: the job completes with
-           its decode status, which agrees with the pass flag already
-           streamed, and ``LATE_ABORT`` is set. A job that ends
-           INPUT_ERROR or PARITY_ERROR keeps that status.
+OUTPUT     Before ``nyl_out`` takes the TLAST beat, the frame closes early
+           (or is not sent, when no beat was presented yet) and the job
+           completes ABORTED. From the cycle it takes the TLAST beat, which
+           is the cycle before that beat is first shown on ``m_axis``, the
+           abort is too late, also while the completion waits for queue
+           space. The job then completes with its status, which agrees
+           with the pass flag already streamed, and ``LATE_ABORT`` is set
+           when its record is pushed.
 DONE       The job is no longer outstanding. ``ABORT_MISS`` is set.
 =========  ===================================================================
+
+``nyl_out`` takes a beat in the cycle before the beat is first shown on
+``m_axis``, whatever the backpressure, because the output register loads
+only when it is empty or its beat is accepted. For an abort, the cycle that
+counts is its first access cycle, and its effect reaches ``nyl_out`` in the
+next cycle. A data beat taken in the abort's own access cycle is therefore
+shown, and an early close presents its TLAST beat after it.
+
+A parity error at the head of the output buffer (section 6.6) closes a
+started frame with a TLAST close beat, and the same rule applies to that
+beat. An abort whose access cycle is before the cycle ``nyl_out`` takes the
+close beat wins, also when the parity error was already waiting at the head
+of the buffer behind backpressure. The job then completes ABORTED and the
+memory field is 0. An abort from the cycle the close beat is taken is too
+late. The job completes PARITY_ERROR with memory 1 (posterior bank) and
+``LATE_ABORT`` is set when its record is pushed. When no beat has been shown,
+the frame is dropped in the first cycle the parity error is at the head of
+the buffer. An abort whose access cycle is before that cycle wins in the
+same way, and a later abort sets no error bit.
+
+An abort of an outstanding job sets neither ``ABORT_MISS`` nor
+``LATE_ABORT`` in the following cases, and the job keeps its status:
+
+* the job reaches ``nyl_out`` with status INPUT_ERROR, PARITY_ERROR or
+  ABORTED, streams no frame and its record waits to be pushed;
+* a parity error dropped the job's frame before any beat was shown (the job
+  completes PARITY_ERROR with memory 1) and its record waits to be pushed;
+* the job is already aborted.
 
 6.5 Requests that meet
 ----------------------
@@ -559,7 +599,13 @@ Code write to another slot while a code decodes             Takes effect, the de
 Pop of an empty completion queue                            Refused, ``POP_EMPTY``
 Pop in the cycle a completion is pushed                     The head is removed, the new record is kept
 Abort in the cycle the job's completion is pushed           The job is DONE, ``ABORT_MISS``
+Abort in OUTPUT in the cycle before TLAST is shown          Too late (``nyl_out`` takes TLAST in this cycle), ``LATE_ABORT``, decode status kept
 Abort of a job in OUTPUT in the cycle its TLAST is shown    Too late, ``LATE_ABORT``, decode status kept
+Abort in OUTPUT in the cycle a data beat is taken           The beat is shown, then the TLAST close beat, ABORTED
+Abort before a waiting parity close beat is taken           The abort wins, ABORTED, memory 0 (section 6.4)
+Abort in the cycle a parity close beat is taken             Too late, ``LATE_ABORT``, PARITY_ERROR, memory 1
+Abort of a job whose record waits with no frame shown       Status kept (ABORTED, INPUT_ERROR or PARITY_ERROR), no error bit
+Write to ``ABORT`` that sets ``ABORT_MISS``                 Completes without ``pslverr``
 Two frames for one waiting tag                              The first loads the job, the second is discarded
 ``ERR_STATUS`` clear in the cycle its bit is set again      The bit stays set
 Submit in the cycle a frame clears the tag's fence          Refused, ``SUBMIT_FENCED`` (fences as at cycle start)
