@@ -343,9 +343,10 @@ an entry index of 800 or more is refused with ``CODE_HEADER``. A write to
 ``CODE_CFG`` is refused while any outstanding job uses the slot, whatever the
 data. A write to ``CODE_CFG`` that sets the valid bit is refused when ``rows``
 or ``cols`` is out of range, which includes every header with (cols - rows) x Z
-of 32 or less, or when any of the first ``rows`` degrees is out of range. A
-write that clears the valid bit is not checked. Each refusal completes with ``pslverr``, sets ``CODE_LOCKED`` or
-``CODE_HEADER`` and changes nothing. Writes to a slot that no outstanding job
+of 32 or less, or when any of the first ``rows`` degrees is out of range. These
+range checks do not apply to a write that clears the valid bit. Each refusal
+completes with ``pslverr``, sets ``CODE_LOCKED`` or ``CODE_HEADER`` and
+changes nothing. Writes to a slot that no outstanding job
 uses take effect while other codes decode, and never disturb them.
 
 Firmware must write every entry of a code before it sets the valid bit. Each
