@@ -137,6 +137,11 @@ module nyl_jobq
   localparam int unsigned PerfRegionLsb = WordLsb + WordW;
   localparam int unsigned DegWordBits = DegPerWord * DegW;
 
+  // The information bits end with the 32-bit CRC, and a code must leave at
+  // least one payload bit ahead of it (two information columns at Z = 32)
+  localparam int unsigned CrcW = 32;
+  localparam int unsigned MinInfoCols = CrcW / Lanes + 1;
+
   typedef enum logic [2:0] {
     PerfBusy   = 3'd0,
     PerfUseful = 3'd1,
@@ -384,7 +389,7 @@ module nyl_jobq
   // Header range check
   always_comb begin
     code_cfg_ok = code_cfg_write.rows >= RowW'(MinRows) && code_cfg_write.rows <= RowW'(MaxRows) &&
-        code_cfg_write.cols > ColW'(code_cfg_write.rows) &&
+        code_cfg_write.cols >= ColW'(code_cfg_write.rows) + ColW'(MinInfoCols) &&
         code_cfg_write.cols <= ColW'(MaxCols);
     for (int row = 0; row < MaxRows; row++) begin
       if (RowW'(row) < code_cfg_write.rows && !code_deg_ok[apb_code][row]) begin

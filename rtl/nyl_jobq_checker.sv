@@ -5,7 +5,9 @@
 
 module nyl_jobq_checker
   import nyl_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = 256
+) (
     input logic                                 clk,
     input logic                                 rst_n,
     // APB4
@@ -316,6 +318,20 @@ module nyl_jobq_checker
 
     a_busy_header_stable :
     assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> header == header_q);
+
+    // A valid code leaves at least one payload bit ahead of the 32-bit CRC
+    a_valid_header_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) header.valid |->
+                     header.rows >= RowW'(MinRows) && header.rows <= RowW'(MaxRows) &&
+                     header.cols > ColW'(header.rows) && header.cols <= ColW'(MaxCols) &&
+                     (int'(header.cols) - int'(header.rows)) * Lanes > 32);
+
+    for (genvar row = 0; row < MaxRows; row++) begin : g_row
+      a_valid_degree_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       header.valid && RowW'(row) < header.rows |->
+                       header.degree[row] >= DegW'(MinDeg) && header.degree[row] <= DegW'(MaxDeg));
+    end
   end
 
   a_ct_write_allowed :
@@ -340,6 +356,28 @@ module nyl_jobq_checker
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n)
                    irq == |({|err_q, cpl_count_q != '0} & irq_enable_q));
+
+  // An abort never fails its transfer, also when it finds no job
+  a_abort_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) write_abort |-> !apb_error);
+
+  // A late abort is reported with the record it belongs to
+  logic late_abort_push_q;
+  logic late_abort_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_abort_push_q <= 1'b0;
+      late_abort_set_q  <= 1'b0;
+    end else begin
+      late_abort_push_q <= cpl_push && out_jobq_cpl_late_abort;
+      late_abort_set_q  <= err_q[ErrLateAbort];
+    end
+  end
+
+  a_late_abort_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   err_q[ErrLateAbort] && !late_abort_set_q |-> late_abort_push_q);
 
   // ===========================================================================
   // Tracked job life cycle
@@ -467,7 +505,9 @@ module nyl_jobq_checker
 
 endmodule
 
-bind nyl_jobq nyl_jobq_checker u_checker (
+bind nyl_jobq nyl_jobq_checker #(
+    .Lanes(Lanes)
+) u_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .psel                   (psel),
