@@ -80,6 +80,28 @@ module nyl_out_checker
   a_no_corrupt_beat :
   assert property (@(posedge clk) disable iff (!rst_n) data_load |-> !buffer_head_perr);
 
+  // A beat is first shown in the cycle after it is taken, whatever the
+  // backpressure, which is what places the late-abort boundary on the port
+  logic beat_take_q;
+  logic beat_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_take_q <= 1'b0;
+      beat_held_q <= 1'b0;
+    end else begin
+      beat_take_q <= data_load || close_beat;
+      beat_held_q <= m_axis_tvalid && !m_axis_tready;
+    end
+  end
+
+  a_beat_shown_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take_q |-> m_axis_tvalid);
+
+  a_beat_taken_before_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !beat_held_q |-> beat_take_q);
+
   // ===========================================================================
   // Buffer and CRC
   // ===========================================================================
@@ -269,6 +291,15 @@ module nyl_out_checker
 
   a_track_one_last :
   assert property (@(posedge clk) disable iff (!rst_n) track_ended_q |-> !m_axis_tvalid);
+
+  // Too late only once the TLAST beat has been taken
+  a_late_abort_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_jobq_cpl_late_abort |-> (m_axis_tvalid && m_axis_tlast) || track_ended_q);
+
+  a_late_abort_status_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_jobq_cpl_late_abort |-> out_jobq_cpl.status != StAborted);
 
   a_track_frame_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
