@@ -285,9 +285,17 @@ module nyl_ingest
   nyl_status_e               load_status_q;
   nyl_status_e               load_status_d;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_job_q <= '0;
+    end else if (ingest_jobq_job_ready) begin
+      load_job_q <= jobq_ingest_job;
+    end
+  end
+
+  // LLR table
   always_ff @(posedge clk) begin
     if (ingest_jobq_job_ready) begin
-      load_job_q <= jobq_ingest_job;
       for (int entry = 0; entry < NumLlr; entry++) begin
         // The table entry -128 is read as -127 to keep posteriors symmetric
         if (jobq_ingest_job.desc.llr[entry] == LlrW'(8'h80)) begin
@@ -548,8 +556,10 @@ module nyl_ingest
   assign walk_start = walk_move && load_status_d == StSuccess;
   assign walk_code_hdr = jobq_code_hdr[walk_code_q];
 
-  always_ff @(posedge clk) begin
-    if (walk_move) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_job_q <= '0;
+    end else if (walk_move) begin
       walk_job_q <= load_job_q;
     end
   end
@@ -710,8 +720,10 @@ module nyl_ingest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (token_load) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_q <= '0;
+    end else if (token_load) begin
       token_q.job        <= walk_job_q;
       token_q.bank       <= walk_bank_q;
       token_q.loaded     <= walk_status_q == StSuccess;
