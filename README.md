@@ -157,7 +157,7 @@ fails, or a weakness found in review, with its reason.
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete | `nyl_term`, `nyl_out` and `nyl_sched` (with one scoreboard bit per column) pass. `nyl_ingest` routed with no violation but missed hold at the fast corner by 1.8 ps on two flop-to-port paths, because its ports were timed against 150 ps of clock latency while its tree reaches the first flop after 66.8 ps. The constraints now take 100 ps, and the layout was not repeated. `nyl_banks` has no routed result after two attempts: the router was stopped by the kernel for want of memory at 7.3 GB, 58 minutes into its first pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired, and was stopped in its first detailed routing pass (2,334 violations at 60 %). `nyl_cnu`, taken at Z = 16 because it is above the cell limit at Z = 32, stopped in clock tree synthesis when hold repair reached its buffer limit (914 endpoints, 5,773 buffers). `nyl_code_table`, laid out with the automatic macro placer of the earlier configuration, was stopped by the kernel for want of memory at 8.2 GB, 70 % into its first detailed routing pass with 654 violations. A layout of `nyl_sched` with the column counts (13,816 cells after synthesis) had 3,618 violations after its first detailed routing pass and had not finished when these figures were taken. |
-| Full-size synthesis not repeated on the final sources | The full-size run that met setup came before the scheduler's column counts, the reset job queue descriptors and the masked first-visit sign. `nyl_sched` alone meets setup by 598.7 ps with the counts. The reset descriptors add no logic to a path, and the masked sign adds one gate ahead of the read stage's adder, on paths that had at least 993.6 ps of slack in that run. |
+| Full-size synthesis not repeated on the final sources | The full-size run that met setup came before the scheduler's column counts, the reset job queue descriptors, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write and the masked first-visit sign. `nyl_sched` alone meets setup by 598.7 ps with the counts. The reset registers add no logic to a path, the payload check only adds a constant to `rows` in the existing compare with `cols`, and the masked sign adds one gate ahead of the read stage's adder, on paths that had at least 993.6 ps of slack in that run. |
 | Gate-level runs cover one top-level test | `make gls` runs `reduced_smoke` on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. The runs are zero-delay, routed netlists are not simulated, and tests that read internal probes or inject faults cannot run on a netlist. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | Two mutants waived | M18 moves the first read of a codeword one cycle later, inside the scheduler's start bound. M20 sets a frozen bit in builds without early decision, where it is never stored. Neither is proved equivalent. |
