@@ -83,8 +83,9 @@ The findings are given in the table below. Tests are top-level tests of
        accepted. The beat cannot change, so the block either sends an extra
        frame or completes ABORTED after streaming a pass flag.
      - medium
-     - Once the TLAST beat is presented the abort is too late. The job
-       completes with its decode status and ``LATE_ABORT`` is set.
+     - From the cycle ``nyl_out`` takes the TLAST beat, the cycle before it
+       is presented, the abort is too late. The job completes with its
+       decode status and ``LATE_ABORT`` is set.
      - ``abort`` (abort on a presented TLAST beat under backpressure, and
        with a full completion queue)
    * - 6
