@@ -143,8 +143,8 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | Layout of `nyl_term` (Z = 32): cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 1,511 cells, 194.3 um2, +1,262.8, +1,533.6, +35.3, +37.2 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
 | Layout of `nyl_out` (Z = 32), same figures | 3,048 cells, 413.9 um2, +692.6, +879.9, +22.6, +5.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
 | `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
-| Layout of `nyl_sched` with one scoreboard bit per column, same figures | 7,592 cells, 907.9 um2, +739.7, +906.5, +31.2, +0.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
-| Layout of `nyl_ingest` (Z = 32), same figures | 10,716 cells, 1,199.4 um2, +390.9, +739.1, +54.2, -1.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
+| Layout of `nyl_sched` with the column counts, same figures | 16,346 cells, 2,065.2 um2, +521.8, +777.7, +47.6, +11.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
+| Layout of `nyl_ingest` (Z = 32), same figures, on the sources before its reset job and token registers | 10,140 cells, 1,158.6 um2, +257.2, +676.3, +28.6, +15.8 ps, 0, 0 (-1.8 ps BC hold in the first attempt, with 150 ps of port latency) | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
 | Reduced build netlist (102,578 cells, sources before the poisoned layer visits) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, the ten tests of the reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 10 of 10 pass (479 jobs in 157,372 cycles, 101 s) | all pass | `make gls` (`gls-decode`) |
 
