@@ -177,6 +177,12 @@ Success                On SUCCESS the testbench recomputes the CRC-32 over the s
                        the stream equals the payload that was written.
 Early close            The real beats equal the start of the model's frame, and the closing
                        TLAST beat has zero data and the pass flag clear.
+Abort outcome          Where a test records the first access cycle A of the abort that hit a
+                       job, the job keeps its decode status and full frame exactly when its
+                       TLAST beat was first shown in cycle A + 1 or earlier. Otherwise it
+                       completes ABORTED, and its early close carries exactly the beats first
+                       shown up to cycle A + 1, or no frame is sent when there are none.
+                       Every ``ABORT`` write completes without ``pslverr``.
 Held beat              An output beat shown while TREADY is low stays unchanged until taken.
 Reset window           While ``rst_n`` is low and up to the second rising edge after it
                        rises, ``s_axis_tready``, ``m_axis_tvalid`` and ``irq`` are low and
@@ -328,7 +334,8 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        the shown beat held (early close after a known number of beats), on
        the TLAST beat shown under backpressure (decode status kept,
        ``LATE_ABORT``), after TLAST with the record held by a full completion
-       queue, abort-all across DECODING, LOADING and QUEUED, abort with
+       queue (``LATE_ABORT`` still clear 20 cycles after the abort and set
+       once the record is pushed), abort-all across DECODING, LOADING and QUEUED, abort with
        nothing outstanding, of an unknown tag, of a completed job, and twice
        on one job. New jobs decode afterwards.
      - Design review cases 5 and 6 (abort part); use case 5
@@ -361,13 +368,11 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        aimed at a job in each state (QUEUED, LOADING with its frame paused
        halfway, READY, DECODING, a beat held by backpressure, the TLAST beat
        held, and the TLAST beat taken with the record held by a full
-       completion queue), plus random aborts and two abort-alls. The state of every job is taken before the
-       ``ABORT`` write and one edge after it, and the outcome of either
-       state is allowed: ABORTED with no frame, or an early close with at
-       least the beats presented before and at most those presented after,
-       before the TLAST beat is presented, and the decode status with its
-       full frame and ``LATE_ABORT`` after it. ``LATE_ABORT`` and
-       ``ABORT_MISS`` must be set where the state was certain. Each state
+       completion queue), plus random aborts and two abort-alls. The status
+       and the early close of every aborted job are judged by the Abort
+       outcome check of section 2. The state of every job is also taken
+       before the ``ABORT`` write and one edge after it, and ``LATE_ABORT``
+       and ``ABORT_MISS`` must be set where the state was certain. Each state
        must be hit with certainty at least once. The tags fenced by the
        aborts are submitted again once their frames are discarded, and new
        jobs decode.
@@ -425,8 +430,10 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        while the next job decodes, the sink is then made always ready and
        the next job is aborted after the delay. The aborts meet the job with
        its decoded token waiting, in OUTPUT before its first beat and while
-       its beats are taken. The outcome is judged as in ``abort_traffic``,
-       and the frame ahead matches the model.
+       its beats are taken. The outcome is judged by the Abort outcome
+       check of section 2. A job that keeps its decode status must set
+       ``LATE_ABORT`` when its record was pushed after the access cycle and
+       ``ABORT_MISS`` otherwise, and the frame ahead matches the model.
      - Interface specification, section 6.4; ``abort_cg`` output bins
      - reduced
    * - ``slot0_write``
@@ -592,6 +599,58 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        (refused with ``SUBMIT_CODE``, no job queued).
      - Interface specification, sections 3 and 4; reset requirements
      - minimal, reduced
+   * - ``code_payload``
+     - Headers of 4, 11 and 20 block rows with one and two information
+       columns are written with the valid bit clear and then set on a free
+       slot. A header whose (cols - rows) x Z is 32 or less must be refused
+       with ``pslverr`` and ``CODE_HEADER``, leave the slot as it was and
+       refuse a submit to it with ``SUBMIT_CODE``. Every other header must
+       be accepted. In 32-lane builds the refused header is also written to
+       a valid slot, whose header and degrees must read back unchanged. Jobs
+       then decode on a code of two information columns and, where Z is
+       above 32, on one of a single information column: a clean word, two
+       bit errors and the all-zero word, which must end CRC_FAIL with the
+       pass flag clear. These codes are built by the test, with identity
+       circulants in an invertible parity part.
+     - Interface specification, section 4.6
+     - default, minimal, reduced
+   * - ``abort_boundary``
+     - The sink holds the first output beat of a code with two information
+       columns, and lets it be taken in exactly one cycle placed from two
+       cycles before to two cycles after the first access cycle of an
+       ``ABORT``. The test confirms at the ports that the beat was taken at
+       the intended distance. Taken in or before the access cycle, the TLAST
+       beat must follow in the next cycle with the pass flag, the job must
+       keep the model's status and full frame and ``ERR_STATUS`` must hold
+       ``LATE_ABORT`` alone. Taken after it, the next beat must be the
+       closing beat, the job must end ABORTED with one real beat and
+       ``ERR_STATUS`` must be clear. The same is done with three columns
+       from one cycle before to one after, where the second data beat must
+       be shown when the first was taken in or before the access cycle.
+       Last, the TLAST beat is held and released so that its record is
+       pushed from two cycles before to two cycles after the access cycle,
+       after the push latency is measured in a round without an abort. The
+       status and frame are kept in every round, ``ABORT_MISS`` must be set
+       when the push is in or before the access cycle and ``LATE_ABORT``
+       otherwise, and the push must fall one cycle before, in and one cycle
+       after the access cycle at least once each. The APB model, the sink
+       and the port watch of the test must number cycles alike.
+     - Interface specification, sections 6.4 and 6.5
+     - default, minimal, reduced
+   * - ``abort_held``
+     - Sixteen records fill the completion queue, and the next job streams
+       its frame and waits with its record, which ``QUEUE_STATUS`` must
+       show. An ``ABORT`` of it must leave ``ERR_STATUS`` clear and
+       ``irq`` low (only the error cause enabled) for 40 cycles, and after
+       a pop ``LATE_ABORT`` must be set with ``irq`` rising after the push
+       cycle. In a second round a pop and the ``ABORT`` follow back to
+       back, and ``ABORT_MISS`` or ``LATE_ABORT`` must be set as the push
+       cycle falls against the access cycle. Aborts with nothing
+       outstanding, of an unknown tag, of a queued job and of a completed
+       job follow. Every ``ABORT`` write must complete without
+       ``pslverr``.
+     - Interface specification, sections 4.4, 4.5 and 6.4
+     - default, minimal, reduced
 
 3.1 Fault hooks
 ---------------
@@ -716,9 +775,32 @@ checks of section 2 run in every test and are named by their check name.
        later jobs on every slot match the model, writes to a slot in use
        are refused and change nothing
    * - Corner case, abort during output backpressure
-     - ``abort``, ``abort_traffic``, ``abort_output``, ``full_queues``
-     - Early close after the presented beats, or the decode status and
-       ``LATE_ABORT`` once TLAST was shown
+     - ``abort``, ``abort_traffic``, ``abort_output``, ``full_queues``,
+       ``abort_boundary``
+     - Early close after the beats shown up to the cycle after the access
+       cycle, or the decode status and ``LATE_ABORT`` once the output has
+       taken the TLAST beat
+   * - Code without payload bits beyond the CRC
+     - ``code_payload`` (reduced refuses, default and minimal accept)
+     - A valid bit set on a header with (cols - rows) x Z of 32 or less is
+       refused with ``CODE_HEADER`` and changes nothing. cols = rows + 1 is
+       accepted and decodes at Z = 256, and the all-zero word fails the CRC
+   * - Abort too late from the cycle the output takes the TLAST beat
+     - ``abort_boundary``; Abort outcome check in ``abort_traffic``,
+       ``abort_output`` and ``stop_positions``
+     - An abort in the cycle the beat before TLAST is taken keeps the
+       decode status, one a cycle earlier closes the frame and ends
+       ABORTED. Frame shape, pass flag, record and ``ERR_STATUS`` are
+       checked exactly
+   * - ``LATE_ABORT`` set when the record is pushed
+     - ``abort_held``, ``abort_boundary``, ``abort``
+     - Clear while the record waits behind a full completion queue, set
+       after the pop lets it in, and ``ABORT_MISS`` instead when the push
+       is in or before the access cycle
+   * - ``ABORT`` writes never refused
+     - ``abort_held``; Abort outcome check of every run
+     - No ``pslverr`` on any ``ABORT`` write, also one that sets
+       ``ABORT_MISS`` or finds the job too late
    * - Four codes held and loaded at run time
      - ``code_writes``, ``low_rate``
      - Jobs on all four slots match the model after slots were written

@@ -210,6 +210,8 @@ package nyl_tb_pkg;
     virtual nyl_apb_if vif;
     semaphore key;
     longint unsigned done_cycle;
+    // First access cycle of the last transfer, where the block decides
+    longint unsigned access_cycle;
     int transfers;
 
     function new(virtual nyl_apb_if vif_handle);
@@ -240,7 +242,9 @@ package nyl_tb_pkg;
       vif.pprot   <= 3'($urandom);
       @(posedge vif.clk);
       vif.penable <= 1'b1;
-      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      @(posedge vif.clk);
+      access_cycle = cycle;
+      while (vif.pready !== 1'b1) @(posedge vif.clk);
       rdata  = vif.prdata;
       slverr = vif.pslverr;
       if ($isunknown(vif.pslverr) || (!write && $isunknown(vif.prdata)))
@@ -391,6 +395,8 @@ package nyl_tb_pkg;
     virtual nyl_axis_if vif;
     int ready_percent = 100;
     bit hold;
+    // The test drives m_axis_tready itself
+    bit manual;
     // Beats that may still be taken while credits are in use
     bit use_credits;
     int credits;
@@ -409,6 +415,8 @@ package nyl_tb_pkg;
     int presented[256];
     longint first_shown[256];
     longint last_shown[256];
+    // Per tag, the first cycle each presented beat of that frame was shown
+    longint shown_cycles[256][$];
     bit held;
 
     function new(virtual nyl_axis_if vif_handle);
@@ -453,8 +461,10 @@ package nyl_tb_pkg;
           if (current == null) begin
             presented[shown_tid] = 0;
             first_shown[shown_tid] = longint'(cycle);
+            shown_cycles[shown_tid].delete();
           end
           presented[shown_tid]++;
+          shown_cycles[shown_tid].push_back(longint'(cycle));
           if (vif.tlast === 1'b1) last_shown[shown_tid] = longint'(cycle);
         end
         held = vif.tvalid === 1'b1 && vif.tready !== 1'b1;
@@ -487,7 +497,7 @@ package nyl_tb_pkg;
         else if (use_credits) ready = credits > 0;
         else if (ready_percent >= 100) ready = 1'b1;
         else ready = $urandom_range(99) < ready_percent;
-        vif.tready <= ready;
+        if (!manual) vif.tready <= ready;
       end
     endtask
 
@@ -690,6 +700,8 @@ package nyl_tb_pkg;
     // States the job may have been in when an abort took effect
     nyl_job_state_e abort_from;
     nyl_job_state_e abort_to;
+    // First access cycle of the first abort that named the job, -1 before
+    longint abort_cycle = -1;
     string label;
     // Observed
     bit completed;
@@ -874,9 +886,9 @@ package nyl_tb_pkg;
           full = 1'b0;
         end
         ExpectAbortWindow: begin
-          // ABORTED before the TLAST beat is presented, the decode status after it
-          if (job.abort_from < JobLast && (status == int'(DecAborted) || job.abort_to < JobLast))
-          begin
+          // ABORTED before the output takes the TLAST beat, the decode status from then on
+          if (!abort_late(job)) begin
+            close_in_time(job);
             expect_fields(job, int'(DecAborted), 0, 0, status, iterations, unsat, memory);
             full = 1'b0;
           end else begin
@@ -887,8 +899,9 @@ package nyl_tb_pkg;
           end
         end
         default: begin
-          // Abort with free timing, either aborted or too late with the decode status
-          if (status == int'(DecAborted)) begin
+          // Abort with free timing, judged by its access cycle where it is known
+          if (job.abort_cycle >= 0 ? !abort_late(job) : status == int'(DecAborted)) begin
+            if (job.abort_cycle >= 0) close_in_time(job);
             expect_fields(job, int'(DecAborted), 0, 0, status, iterations, unsat, memory);
             full = 1'b0;
           end else begin
@@ -923,6 +936,33 @@ package nyl_tb_pkg;
         end
       end
     endtask
+
+    // The output takes the TLAST beat in the cycle before the beat is first
+    // shown, and an abort whose access cycle is in that cycle or later is too
+    // late. A job whose TLAST beat was never shown was therefore aborted in
+    // time, and its frame must have been closed early.
+    function bit abort_late(nyl_job job);
+      longint shown;
+      shown = sink.last_shown[job.cfg.tag];
+      if (shown < longint'(job.submit_cycle)) return 1'b0;
+      return job.abort_cycle >= shown - 1;
+    endfunction
+
+    // The output takes a beat in the cycle before it is first shown, and a
+    // beat taken in the abort's access cycle is still shown. The early close
+    // therefore carries exactly the beats first shown up to the cycle after
+    // the access cycle, and no frame is sent when there are none.
+    function void close_in_time(nyl_job job);
+      int tag;
+      int count;
+      tag = job.cfg.tag;
+      count = 0;
+      if (sink.first_shown[tag] >= longint'(job.submit_cycle))
+        foreach (sink.shown_cycles[tag][index])
+        if (sink.shown_cycles[tag][index] <= job.abort_cycle + 1) count++;
+      job.early_beats = (count > 0) ? count : EarlyNone;
+      job.early_slack = 0;
+    endfunction
 
     function void expect_fields(nyl_job job, int status, int iterations, int unsat, int got_status,
                                 int got_iterations, int got_unsat, int got_memory, int memory = 0);
@@ -1088,6 +1128,8 @@ package nyl_tb_pkg;
     bit [31:0] allow_err;
     bit staged_valid;
     bit [31:0] staged[4];
+    // First access cycle of the last ABORT write
+    longint unsigned abort_cycle;
 
     function new(virtual nyl_ctrl_if ctrl_handle, virtual nyl_apb_if apb_handle,
                  virtual nyl_axis_if in_handle, virtual nyl_axis_if out_handle,
@@ -1500,11 +1542,19 @@ package nyl_tb_pkg;
     endtask
 
     task abort(int tag);
-      write(RegAbort, {23'b0, 1'b0, 8'(tag)});
+      abort_write({23'b0, 1'b0, 8'(tag)});
     endtask
 
     task abort_all();
-      write(RegAbort, {23'b0, 1'b1, 8'($urandom)});
+      abort_write({23'b0, 1'b1, 8'($urandom)});
+    endtask
+
+    // An ABORT write is never refused, also when it finds no job
+    task abort_write(bit [31:0] data);
+      bit slverr;
+      apb.write(RegAbort, data, slverr);
+      abort_cycle = apb.access_cycle;
+      if (slverr) fail($sformatf("ABORT write of 0x%03h completed with pslverr", data[8:0]));
     endtask
 
     // State of an outstanding job from what the ports and hand-overs have shown
@@ -1605,6 +1655,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_review.svh"
   `include "nyl_tb_tests_table.svh"
   `include "nyl_tb_tests_release.svh"
+  `include "nyl_tb_tests_boundary.svh"
 
   // Every test is called from a class task of its own. Verilator inlines
   // package tasks into their caller, and one call site for every test made
@@ -1658,6 +1709,9 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(submit_rules,   test_submit_rules(env))
   `NYL_TEST_RUNNER(bad_table,      test_bad_table(env))
   `NYL_TEST_RUNNER(reset_apb,      test_reset_apb(env))
+  `NYL_TEST_RUNNER(code_payload,   test_code_payload(env))
+  `NYL_TEST_RUNNER(abort_boundary, test_abort_boundary(env))
+  `NYL_TEST_RUNNER(abort_held,     test_abort_held(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1718,6 +1772,9 @@ package nyl_tb_pkg;
       "submit_rules":   nyl_run_submit_rules::run(env);
       "bad_table":      nyl_run_bad_table::run(env);
       "reset_apb":      nyl_run_reset_apb::run(env);
+      "code_payload":   nyl_run_code_payload::run(env);
+      "abort_boundary": nyl_run_abort_boundary::run(env);
+      "abort_held":     nyl_run_abort_held::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

@@ -355,6 +355,9 @@ task automatic test_abort(nyl_env env);
   env.wait_cycles(50);
   env.check_queue_status(1, CplDepth, "completion held");
   env.abort(job.cfg.tag);
+  env.wait_cycles(20);
+  env.check_queue_status(1, CplDepth, "completion held after the abort");
+  env.check_errors("abort with its completion held, before the record is pushed");
   env.expect_err[ErrLateAbort] = 1'b1;
   env.board.polling = 1'b1;
   env.wait_idle("abort with its completion held");
@@ -755,13 +758,15 @@ endtask
 // =============================================================================
 
 // Abort by tag, or every job, with the state of each job taken before the
-// write and one edge after it, so the outcome of either state is allowed
+// write and one edge after it. The scoreboard judges the status and the
+// beats of an early close by the access cycle against the cycles the beats
+// were first shown, and the sticky bits follow the states on both sides.
 task automatic abort_window(nyl_env env, nyl_job target, bit all, ref int hits[8],
                             ref int aborts);
   nyl_job_state_e state_before[int];
-  int presented[int];
   nyl_job jobs[$];
   longint unsigned done_cycle;
+  longint unsigned abort_cycle;
   bit polling;
   bit all_done_before;
   bit all_done_after;
@@ -773,11 +778,11 @@ task automatic abort_window(nyl_env env, nyl_job target, bit all, ref int hits[8
     nyl_job job;
     job = env.board.pending[index];
     state_before[job.cfg.tag] = env.job_state(job);
-    presented[job.cfg.tag] = env.sink.presented[job.cfg.tag];
   end
   if (all) env.abort_all();
   else env.abort(target.cfg.tag);
   done_cycle = env.apb.done_cycle;
+  abort_cycle = env.abort_cycle;
   @(posedge env.ctrl.clk);
 
   // Jobs submitted before the abort took effect
@@ -794,8 +799,6 @@ task automatic abort_window(nyl_env env, nyl_job target, bit all, ref int hits[8
     nyl_job job;
     nyl_job_state_e from;
     nyl_job_state_e to;
-    int low;
-    int high;
     job = jobs[index];
     from = state_before.exists(job.cfg.tag) ? state_before[job.cfg.tag] : JobQueued;
     to = env.job_state(job);
@@ -812,17 +815,7 @@ task automatic abort_window(nyl_env env, nyl_job target, bit all, ref int hits[8
     job.expect_kind = ExpectAbortWindow;
     job.abort_from = from;
     job.abort_to = to;
-
-    // Real beats of an early close: those presented before, at most those presented after
-    low = (from == JobShown) ? presented[job.cfg.tag] : 0;
-    high = (to >= JobShown) ? env.sink.presented[job.cfg.tag] : 0;
-    if (high > job.code.info_cols() - 1) high = job.code.info_cols() - 1;
-    if (from >= JobLast || high == 0) begin
-      job.early_beats = EarlyNone;
-    end else begin
-      job.early_beats = low;
-      job.early_slack = high - low;
-    end
+    job.abort_cycle = longint'(abort_cycle);
 
     // Sticky bits, due when the state is certain
     if (from <= JobLast && to >= JobLast) env.allow_err[ErrLateAbort] = 1'b1;

@@ -48,6 +48,8 @@ task automatic test_abort_output(nyl_env env);
   int hits[8];
   int aborts;
   int sweep;
+  int lates;
+  int misses;
   code = env.code(env.main_code_name());
   env.load_code(0, code);
   rate = error_rate(code.name, RateLow);
@@ -81,11 +83,27 @@ task automatic test_abort_output(nyl_env env);
     abort_window(env, target, 1'b0, hits, aborts);
     env.board.polling = 1'b1;
     env.wait_idle("abort during output");
+
+    // Too late before the record is pushed, a miss from the push cycle on
+    env.allow_err[ErrLateAbort] = 1'b0;
+    env.allow_err[ErrAbortMiss] = 1'b0;
+    env.expect_err[ErrLateAbort] = 1'b0;
+    env.expect_err[ErrAbortMiss] = 1'b0;
+    if (target.late) begin
+      if (env.probe.pushed[target.cfg.tag] <= target.abort_cycle) begin
+        env.expect_err[ErrAbortMiss] = 1'b1;
+        misses++;
+      end else begin
+        env.expect_err[ErrLateAbort] = 1'b1;
+        lates++;
+      end
+    end
     env.check_errors("abort during output");
   end
 
   note($sformatf("%0d aborts, certain states: decoding %0d, output %0d, shown %0d, last %0d",
                  aborts, hits[JobDecoding], hits[JobOutput], hits[JobShown], hits[JobLast]));
+  note($sformatf("%0d aborts too late, %0d after the record was pushed", lates, misses));
   good_jobs(env, 2, "after aborts during output");
 endtask
 

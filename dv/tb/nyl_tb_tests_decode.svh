@@ -249,6 +249,7 @@ task automatic abort_later(nyl_env env, nyl_job job, int delay);
   while (job.in_frame == null || !job.in_frame.done) @(posedge env.ctrl.clk);
   env.wait_cycles(delay);
   env.abort(job.cfg.tag);
+  job.abort_cycle = longint'(env.abort_cycle);
 endtask
 
 task automatic stop_batch(nyl_env env, int slot, string name);
