@@ -25,23 +25,25 @@ is built with Verilator, with assertions on and from random initial state.
 The files of the testbench are given in the table below. They sit in
 ``dv/tb``.
 
-============================  ===============================================================
-File                          Contents
-============================  ===============================================================
-``nyl_tb.sv``                 Top module, clock, reset window checks, stream assertions,
-                              cover points, watchdog, fault hooks, hand-over probes
-``nyl_tb_if.sv``              APB, stream, reset and hand-over probe interfaces
-``nyl_tb_pkg.sv``             APB master, stream source and sink, scoreboard, completion
-                              poller, test environment
-``nyl_tb_tests_decode.svh``   Decode, acceptance, throughput and fail-fast tests
-``nyl_tb_tests_control.svh``  Framing, abort, code write and queue tests
-``nyl_tb_tests_reset.svh``    Reset in mid-traffic, during aborts, full queues and code writes
-``nyl_tb_tests_faults.svh``   Parity fault injection
-``nyl_tb_tests_release.svh``  Table limits, interrupts, full queues, submit rules, broken
-                              tables and APB transfers across reset
-``nyl_tb.f``                  File list of the testbench and the model
-``nyl_tb.vlt``                Lint waivers for testbench and model sources
-============================  ===============================================================
+==============================  ===============================================================
+File                            Contents
+==============================  ===============================================================
+``nyl_tb.sv``                   Top module, clock, reset window checks, stream assertions,
+                                cover points, watchdog, fault hooks, hand-over probes
+``nyl_tb_if.sv``                APB, stream, reset and hand-over probe interfaces
+``nyl_tb_pkg.sv``               APB master, stream source and sink, scoreboard, completion
+                                poller, test environment
+``nyl_tb_tests_decode.svh``     Decode, acceptance, throughput and fail-fast tests
+``nyl_tb_tests_control.svh``    Framing, abort, code write and queue tests
+``nyl_tb_tests_reset.svh``      Reset in mid-traffic, during aborts, full queues and code writes
+``nyl_tb_tests_faults.svh``     Parity fault injection
+``nyl_tb_tests_release.svh``    Table limits, interrupts, full queues, submit rules, broken
+                                tables and APB transfers across reset
+``nyl_tb_tests_boundary.svh``   Payload header rule, abort boundaries at the output and the
+                                completion queue
+``nyl_tb.f``                    File list of the testbench and the model
+``nyl_tb.vlt``                  Lint waivers for testbench and model sources
+==============================  ===============================================================
 
 1.1 Components
 --------------
