@@ -622,8 +622,8 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        cycles before to two cycles after the first access cycle of an
        ``ABORT``. The test confirms at the ports that the beat was taken at
        the intended distance. Taken in or before the access cycle, the TLAST
-       beat must follow in the next cycle with the pass flag, the job must
-       keep the model's status and full frame and ``ERR_STATUS`` must hold
+       beat must follow in the next cycle, the job must keep the model's
+       status, pass flag and full frame and ``ERR_STATUS`` must hold
        ``LATE_ABORT`` alone. Taken after it, the next beat must be the
        closing beat, the job must end ABORTED with one real beat and
        ``ERR_STATUS`` must be clear. The same is done with three columns
