@@ -50,6 +50,7 @@ task automatic test_abort_output(nyl_env env);
   int sweep;
   int lates;
   int misses;
+  int on_take;
   code = env.code(env.main_code_name());
   env.load_code(0, code);
   rate = error_rate(code.name, RateLow);
@@ -90,6 +91,7 @@ task automatic test_abort_output(nyl_env env);
     env.expect_err[ErrLateAbort] = 1'b0;
     env.expect_err[ErrAbortMiss] = 1'b0;
     if (target.late) begin
+      if (env.sink.last_shown[target.cfg.tag] - 1 == target.abort_cycle) on_take++;
       if (env.probe.pushed[target.cfg.tag] <= target.abort_cycle) begin
         env.expect_err[ErrAbortMiss] = 1'b1;
         misses++;
@@ -103,7 +105,8 @@ task automatic test_abort_output(nyl_env env);
 
   note($sformatf("%0d aborts, certain states: decoding %0d, output %0d, shown %0d, last %0d",
                  aborts, hits[JobDecoding], hits[JobOutput], hits[JobShown], hits[JobLast]));
-  note($sformatf("%0d aborts too late, %0d after the record was pushed", lates, misses));
+  note($sformatf("%0d aborts too late, %0d after the record was pushed, %0d in the TLAST take",
+                 lates, misses, on_take));
   good_jobs(env, 2, "after aborts during output");
 endtask
 
