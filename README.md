@@ -134,8 +134,8 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Full-size synthesis (default build): cells, area | 521,937 cells, 177,859.5 um2 (62,923.6 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 3,973 s of flow time, 3.07 GiB peak memory | | `make synth` |
-| Worst setup slack at the slow and fast corners, full size, on the sources before the scheduler's column counts and the reset job descriptors | +896.1 ps WC (`paddr` to the job queue fence table), +1,378.2 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
+| Full-size synthesis (default build): cells, area | 530,631 cells, 179,107.0 um2 (64,171.1 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 3,441 s of flow time, 62 min of wall time | | `make synth` |
+| Worst setup slack at the slow and fast corners, full size, on the sources before the four changes listed under known issues | +841.4 ps WC (`pwdata` to a job queue slot descriptor), +1,353.6 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
 | `nyl_code_table` alone at full size, ports budgeted as for units: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
 | Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
 | Worst setup slack at the slow corner inside the block, full size | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
