@@ -79,34 +79,39 @@ address pins of the Q FIFO (45 tiles) and the read pins of the sign memory
 (Nylon-LDPC Microarchitecture, section 2), and each code table tile takes its
 own registered write enable and mask.
 
-``make synth`` passes on the present sources. Its results are given in the
-table below, with those of the last earlier full-size run, which was made
-before the code table write stage and the registered copies of the Q FIFO
-and sign memory pins.
+``make synth`` passes on the sources with the scheduler's column counts. Four
+later changes were not synthesized at full size: the poisoned layer visits
+of the check node unit, the reset job and token registers of ``nyl_ingest``,
+the payload check of the ``CODE_CFG`` write and the shared pin copy loop of
+the one-read one-write memory wrapper (proven equivalent on the Q FIFO and
+sign memory at full size with Yosys). Its results are given in the table
+below, with those of the last earlier full-size run, which was made before
+the code table write stage and the registered copies of the Q FIFO and sign
+memory pins.
 
 =========================================  =============================  =============================
-Figure                                     Present sources                Earlier run
+Figure                                     Scheduler counts               Earlier run
 =========================================  =============================  =============================
-Standard cells                             521,937                        512,244
+Standard cells                             530,631                        512,244
 Macros                                     315 ``fakeregfile_128x64``,    315 ``fakeregfile_128x64``,
                                            17 ``fakeram7_64x256``         17 ``fakeram7_64x256``
-Area, cells                                62,923.6 um2                   61,719.6 um2
+Area, cells                                64,171.1 um2                   61,719.6 um2
 Area, macros                               114,935.9 um2                  114,935.9 um2
-Area, total                                177,859.5 um2                  176,655.5 um2
-Worst setup slack, WC                      +896.1 ps                      -22,906.9 ps
-Worst setup slack, BC                      +1,378.2 ps                    -34,708.5 ps
+Area, total                                179,107.0 um2                  176,655.5 um2
+Worst setup slack, WC                      +841.4 ps                      -22,906.9 ps
+Worst setup slack, BC                      +1,353.6 ps                    -34,708.5 ps
 Worst hold slack, WC (not judged)          +43.5 ps                       +43.5 ps
 Worst hold slack, BC (not judged)          -1.9 ps                        -1.9 ps
 Ports without a minimum or maximum delay   none (322 in, 303 out)         none (322 in, 303 out)
-Flow time                                  3,973 s                        2,244 s
-Wall time of ``make synth``                68 min                         not recorded
-Peak memory                                3.07 GiB                       not recorded
+Flow time                                  3,441 s                        2,244 s
+Wall time of ``make synth``                62 min                         not recorded
 =========================================  =============================  =============================
 
-The flow time of the present run is that of a machine loaded about three
-times over, and the peak memory is the largest resident set of any process
-of the run (``/usr/bin/time -v``). The worst setup path runs from the
-``paddr`` port to the fence table of the job queue. The worst path inside
+A run between these two, before the scheduler's column counts, had 521,937
+cells and +896.1 ps of setup slack at WC, with a peak memory of 3.07 GiB.
+The flow time is that of a machine loaded about three times over. The worst
+setup path runs from the ``pwdata`` port to a slot descriptor of the job
+queue. The worst path inside
 the block runs from ``u_core.u_cnu.op_s2`` to the address pins of the
 magnitude memory (+903.1 ps), and every other path that starts at a flop
 has at least +993.6 ps.
