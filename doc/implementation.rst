@@ -158,14 +158,14 @@ below. They include the macros.
 ==================  ======  ========  ====================================
 Unit                Z       Cells     In ``make pnr``
 ==================  ======  ========  ====================================
-``nyl_jobq``        256     23,269    yes
-``nyl_ingest``      32      8,734     yes
+``nyl_jobq``        256     23,344    yes
+``nyl_ingest``      32      9,316     yes
 ``nyl_out``         32      2,689     yes
 ``nyl_banks``       32      7,635     yes
-``nyl_code_table``  none    2,000     yes
+``nyl_code_table``  none    2,409     yes
 ``nyl_sched``       none    13,816    yes
 ``nyl_term``        32      1,279     yes
-``nyl_cnu``         16      23,600    yes
+``nyl_cnu``         16      23,866    yes
 ``nyl_cnu``         32      47,387    no, above the limit
 ``nyl_core``        32      54,202    no, taken as its three parts
 ==================  ======  ========  ====================================
