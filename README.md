@@ -52,6 +52,13 @@ completion record per job in an in-order completion queue.
   record. Memories sit behind wrappers that map them to the ASAP7 register
   file and SRAM macros, and simulation runs the same macro tiles.
 
+## Status
+
+Every feature above is built and tested at the top level, and full-size
+synthesis meets the 2,604 ps clock. The block is not yet released, because
+`make pnr` does not pass every unit (see the known issues), and the `ID`
+register keeps its pre-release value 0x4E594C01.
+
 ## Documents
 
 | Document | Contents |
