@@ -198,21 +198,31 @@ earlier layouts of the units where there was one, and are otherwise scaled
 from the unit's size. Each routed unit writes its measured insertion delay
 to ``nyl_route_clock_latency.rpt``, which is compared with the figure taken.
 
+The clock tree of a unit with macros is built without the macros as
+obstructions (``-no_obstruction_aware``), and its buffers are then legalized
+by detailed placement. With the macros as obstructions, the branch buffers of
+``nyl_cnu`` were moved into the channel at the centre of its die and drove
+wires of up to 100 um to the leaf buffers. Before hold repair that tree
+spanned 248 ps to 634 ps at BC (386 ps of skew), and hold repair stopped at
+its buffer limit. Built without the obstructions, the tree spans 220 ps to
+327 ps at BC, and the unit's ports are timed against 260 ps.
+
 The layout results are given in the table below. Slacks are from the routed
 design with extracted parasitics unless a stage is named. Each figure was
-measured by ``make pnr-U`` for its unit ``U``.
+measured by ``make pnr-U`` for its unit ``U``, on the sources given in the
+text.
 
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 Unit                Stage reached                Setup, WC    Setup, BC    Hold, WC     Hold, BC     Unrouted   DRC
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 ``nyl_term``        routed, check passed         +1,262.8 ps  +1,533.6 ps  +35.3 ps     +37.2 ps     0          0
 ``nyl_out``         routed, check passed         +692.6 ps    +879.9 ps    +22.6 ps     +5.4 ps      0          0
-``nyl_sched``       routed, check passed         +739.7 ps    +906.5 ps    +31.2 ps     +0.4 ps      0          0
+``nyl_sched``       routed, check passed         +521.8 ps    +777.7 ps    +47.6 ps     +11.1 ps     0          0
+``nyl_ingest``      routed, check passed         +257.2 ps    +676.3 ps    +28.6 ps     +15.8 ps     0          0
 ``nyl_banks``       killed in detailed routing   met          not timed    not timed    met          not known  not known
-``nyl_jobq``        stopped in detailed routing  met          not timed    not timed    met          not known  not known
-``nyl_ingest``      routed, check failed         +390.9 ps    +739.1 ps    +54.2 ps     -1.8 ps      0          0
-``nyl_code_table``  killed in detailed routing   met          not timed    not timed    met          not known  not known
-``nyl_cnu``         failed in clock tree         met          not timed    not timed    failed       not known  not known
+``nyl_jobq``        killed in detailed routing   met          not timed    not timed    met          not known  not known
+``nyl_code_table``  routed, check passed         +706.3 ps    +1,285.8 ps  +81.2 ps     +19.8 ps     0          0
+``nyl_cnu``         stopped in detailed routing  met          not timed    not timed    met          not known  not known
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 
 Where a run had not reached routing, "met" is the timing repair's own report
@@ -221,65 +231,66 @@ repaired to the 20 ps margin.
 
 ``nyl_term`` has 1,511 cells and 194.3 um2 after routing, in 433 s of flow
 time. ``nyl_out`` has 3,048 cells and 413.9 um2 after routing, in 1,078 s.
-``nyl_sched`` has 7,592 cells and 907.9 um2 after routing, in 2,997 s. Its
-hold slack at BC is the thinnest of the passing units, on a path from a flop
-straight to an output port. That run laid out the scheduler with one
-scoreboard bit per column. A layout with the column counts (13,816 cells
-after synthesis) had 3,618 violations after its first detailed routing pass
-and had not finished when these figures were taken.
+Both were laid out on earlier sources.
 
-``nyl_ingest`` has 10,716 cells and 1,199.4 um2 after routing, in 4,657 s.
-It missed hold at BC by 1.8 ps, and by 0.7 ps on a second path, each from a
-flop straight to an output port. Its ports were timed against 150 ps of
-latency, while its tree reaches its earliest flop after 66.8 ps at BC, so
-hold repair had to delay every such output by the difference. The repair
-works from estimated parasitics, and after extraction two outputs fell
-short of it. The constraint file now takes 100 ps for the unit, and the
-layout has not yet been repeated with it. The summary of this run first
-stopped on a flow time over an hour, which the timing script read wrongly,
-and was written again once that was mended. ``nyl_code_table`` is laid out
-with the automatic macro placer of the earlier configuration.
+``nyl_sched`` with the column counts has 16,346 cells and 2,065.2 um2 after
+routing, in 6,351 s of flow time. Its first detailed routing pass ended with
+3,618 violations, and the later passes removed them. The worst hold path at
+BC runs from a flop straight to an output port. An earlier layout with one
+scoreboard bit per column (7,592 cells) also passed.
 
-The layout of ``nyl_banks`` with the macro columns keeps its cells below
-42 % density in every 8 um square, and needed 7 hold buffers, against 2,306
-in the earlier run. The earlier run timed its ports against a virtual clock
-latency of 150 ps and this one against 200 ps, which is the likely reason
-for the difference. At 80 % of its first detailed routing pass the run had
-1,211 violations, against 2,361 at the same point of the earlier run. The
-first pass of a unit without macros also ends with violations (1,682 for
-``nyl_sched``, which then routed clean), so this count alone does not show
-whether the earlier placement would also have converged. It shows that the
-new one leaves about half the violations for the later passes to repair.
-The first pass over the 164 um square die had run for 58 minutes on two
-threads of the loaded machine when the kernel stopped the router for want
-of memory, at 7.3 GB, so the run has no routed result. The earlier run had
-reached 7.4 GB in the same pass.
+``nyl_ingest`` has 10,140 cells and 1,158.6 um2 after routing, in 5,698 s,
+with its ports timed against 100 ps. Its tree reaches its flops from 67.4 ps
+to 150.8 ps. The first layout, timed against 150 ps, had missed hold at BC
+by 1.8 ps on a flop-to-output path. Both runs came before the job and token
+registers of the unit were given their reset, which changes the flop type
+of those registers and adds no logic to a path.
 
-The layout of ``nyl_jobq`` is the first since its virtual clock took the
-unit's own insertion delay. The clock tree step found 72 hold violations
-and repaired them with 43 buffers, where the earlier run with the whole
-block's 450 ps had stopped with error RSZ-0060 after 5,092 buffers. After
-global routing the worst hold slack before repair was -0.1 ps, and 803
-buffers brought 578 endpoints to the 20 ps margin. Every endpoint that the
-repair log lists is an output port. Setup had no violation at either
-step. Detailed routing had 2,334 violations at 60 % of its first pass when
-the run was stopped, so the unit has no routed result.
+``nyl_banks`` has no routed result after two attempts. In each, the kernel
+stopped the router for want of memory, the second time at 7.3 GB, 58
+minutes into its first detailed routing pass on two threads, with 1,211
+violations at 80 % of that pass. The macro columns of the second attempt had
+halved the violations at that point (2,361 in the first attempt). The first
+pass of a unit without macros also ends with violations (3,618 for
+``nyl_sched``, which then routed clean), so the count does not show whether
+the unit would converge. Both attempts built the clock tree around the
+macros.
 
-``nyl_cnu`` at Z = 16 (23,600 cells, with 2 ``fakeram7_64x256`` and 11
-``fakeregfile_128x64``) was floorplanned on a 156 um square die, with its 13
-macros in two column pairs. Setup had no violation in the clock tree step.
-Hold repair there found 914 endpoints below the 20 ps margin and
-stopped with error RSZ-0060 after 5,773 buffers. The unit's ports were timed
-against 180 ps of virtual clock latency, a figure scaled from
-``nyl_jobq``, and its own tree has not been measured, so the likely cause
-is the same port budget that cost ``nyl_ingest`` its hold margin. The
-layout was not repeated.
+``nyl_jobq`` has no routed result after two attempts. Both passed clock
+tree synthesis and global routing with hold repaired (the second with 74
+buffers after the tree and 767 after global routing, every endpoint of the
+repair log being an output port) and with no setup violation. The first
+attempt was stopped at 60 % of its first detailed routing pass. The second
+ended that pass with 6,537 violations, after 52 minutes, and was stopped by
+the kernel for want of memory at 8.4 GB, 30 % into the second pass with
+4,940 violations, while other layouts and builds ran beside it. The count
+after the first pass is four times that of ``nyl_sched``, so the unit is
+likely to need a lower utilization than 45 % to route.
 
-``nyl_code_table`` ran from the earlier configuration, with the flow's
-automatic macro placer. Its clock tree and global routing steps met setup
-and repaired hold, and the kernel stopped its detailed routing for want of
-memory at 8.2 GB, 70 % into the first pass with 654 violations, while the
-whole block's elaboration ran beside it. It has no routed result.
+``nyl_code_table`` has 5,147 cells, 441.7 um2 of cells and 26
+``fakeregfile_128x64`` macros (7,303.3 um2) after routing, in 3,455 s of flow
+time. Its tree reaches the flops and macros from 113.1 ps to 298.3 ps at WC.
+The first attempt, with the flow's automatic macro placer and the tree built
+around the macros, was stopped by the kernel for want of memory at 8.2 GB,
+70 % into its first detailed routing pass with 654 violations. The second,
+with the macro columns and the tree of this section, ended its first pass
+with 173 violations and routed clean. It ran on the sources before the
+shared pin copy loop of the memory wrapper, which leaves the unit's cells
+unchanged.
+
+``nyl_cnu`` at Z = 16 (23,866 cells, with 2 ``fakeram7_64x256`` and 11
+``fakeregfile_128x64``) was floorplanned on a 156.8 um square die, with its
+13 macros in two column pairs. The first attempt, with the tree built around
+the macros and the ports timed against 180 ps, stopped in clock tree
+synthesis when hold repair reached its buffer limit (914 endpoints, 5,773
+buffers). The second attempt, with the tree of this section and 260 ps,
+repaired hold at 563 endpoints with 1,476 buffers after the tree and at 263
+endpoints with 438 buffers after global routing, with no setup violation.
+Its first detailed routing pass ended with 5,915 violations after 43
+minutes, and the router had reached 10.3 GB when it was stopped, 6 minutes
+into the second pass, to keep the machine's memory for the other runs. It
+has no routed result. Both attempts ran on the sources before the check
+node unit drops the writes of a poisoned layer visit.
 
 5. Gate-level test
 ==================
