@@ -152,6 +152,7 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
 | Layout of `nyl_sched` with the column counts, same figures | 16,346 cells, 2,065.2 um2, +521.8, +777.7, +47.6, +11.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | Layout of `nyl_ingest` (Z = 32), same figures, on the sources before its reset job and token registers | 10,140 cells, 1,158.6 um2, +257.2, +676.3, +28.6, +15.8 ps, 0, 0 (-1.8 ps BC hold in the first attempt, with 150 ps of port latency) | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
+| Layout of `nyl_code_table`, same figures | 5,147 cells (26 fakeregfile_128x64), 7,745.0 um2, +706.3, +1,285.8, +81.2, +19.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
 | Reduced build netlist (102,578 cells, sources before the poisoned layer visits) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, the ten tests of the reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 10 of 10 pass (479 jobs in 157,372 cycles, 101 s) | all pass | `make gls` (`gls-decode`) |
 
@@ -163,7 +164,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete | `nyl_term`, `nyl_out` and `nyl_sched` (with one scoreboard bit per column) pass. `nyl_ingest` routed with no violation but missed hold at the fast corner by 1.8 ps on two flop-to-port paths, because its ports were timed against 150 ps of clock latency while its tree reaches the first flop after 66.8 ps. The constraints now take 100 ps, and the layout was not repeated. `nyl_banks` has no routed result after two attempts: the router was stopped by the kernel for want of memory at 7.3 GB, 58 minutes into its first pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired, and was stopped in its first detailed routing pass (2,334 violations at 60 %). `nyl_cnu`, taken at Z = 16 because it is above the cell limit at Z = 32, stopped in clock tree synthesis when hold repair reached its buffer limit (914 endpoints, 5,773 buffers). `nyl_code_table`, laid out with the automatic macro placer of the earlier configuration, was stopped by the kernel for want of memory at 8.2 GB, 70 % into its first detailed routing pass with 654 violations. A layout of `nyl_sched` with the column counts (13,816 cells after synthesis) had 3,618 violations after its first detailed routing pass and had not finished when these figures were taken. |
+| Layout incomplete: `make pnr` fails | Five of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest` and `nyl_code_table`. Three have no routed result after two attempts each. `nyl_banks` was stopped by the kernel for want of memory both times, the second at 7.3 GB, 58 minutes into its first detailed routing pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired both times, and its second attempt ended the first detailed routing pass with 6,537 violations and was stopped by the kernel for want of memory at 8.4 GB in the second pass (4,940 violations at 30 %), so it likely needs a lower utilization than 45 %. `nyl_cnu` (Z = 16) stopped in hold repair in its first attempt, because its clock tree had 386 ps of skew at BC around the macros. Built without the macros as obstructions (220 ps to 327 ps at BC) and with its ports timed against 260 ps, the second attempt repaired hold and passed global routing, ended its first detailed routing pass with 5,915 violations, and was stopped at 10.3 GB in the second pass to keep the machine's memory for the other runs. The layouts ran on the sources before the last changes of the units (the reset registers of `nyl_ingest`, the poisoned layer visits of `nyl_cnu`, the shared pin copy loop of the memory wrapper); `doc/implementation.rst`, section 4, gives which. |
 | Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before four changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write and the shared pin copy loop of the one-read one-write memory wrapper. The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. |
 | Gate-level runs cover ten top-level tests | `make gls` runs 10 of the 34 reduced runs of the CI list on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. Of the other 24, 13 read the hand-over probes and 4 inject faults, so they cannot run on a netlist, and 7 that read neither (`apb_reset`, `bad_table`, `code_limits`, `limit_max`, `partial_walk`, `probe_tid`, `reset_apb`) are left out to keep the runs short. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
