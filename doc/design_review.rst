@@ -326,3 +326,50 @@ directed top-level test. No case is open.
      - Every default and reduced top-level run (``reduced_smoke``,
        ``framing``, ``parity``, ``slot0_write`` and ``parity_load`` failed
        before the fix)
+   * - 24
+     - In the reduced build (Z = 32) a code with one more column than rows
+       has 32 information bits, all of them CRC, so its payload is empty.
+       The CRC of no bit is zero, and the all-zero codeword came back
+       SUCCESS with the pass flag set.
+     - high
+     - A ``CODE_CFG`` write that sets the valid bit is refused with
+       ``CODE_HEADER`` when (cols - rows) x Z is 32 or less, so every
+       accepted code carries at least one payload bit ahead of the CRC.
+     - ``code_payload`` (headers of 4, 11 and 20 rows with one and two
+       information columns in every build, the all-zero word on the
+       narrowest accepted codes); ``a_valid_header_in_range`` of the job
+       queue checker
+   * - 25
+     - A parity error in the posterior, sign or magnitude read of a layer's
+       read pass left the layer's write pass free to commit lanes, sign
+       words and a record computed from the bad word before the job
+       stopped.
+     - medium
+     - A read-pass parity error or a void operation poisons the layer
+       visit, which retires its slots without any posterior, sign or
+       magnitude write. The job still ends PARITY_ERROR.
+     - ``nyl_cnu`` unit test (posterior, sign, magnitude, Q FIFO and void
+       faults in turn); ``a_poisoned_no_post_write``,
+       ``a_poisoned_no_sign_write`` and ``a_poisoned_no_mag_write`` of the
+       check node unit checker; ``parity`` and ``parity_load``
+   * - 26
+     - The output decides an abort on a registered flag, so an abort in the
+       cycle the TLAST beat is taken, one cycle before it is shown, was too
+       late, while the specification named only aborts after the beat was
+       shown. The abort tests accepted either outcome in that cycle.
+     - low
+     - Text and tests. The specification makes an abort too late from the
+       cycle the TLAST beat is taken, and the tests judge every abort whose
+       access cycle they know exactly.
+     - ``abort_boundary``, ``abort_held``, ``abort_output``,
+       ``abort_traffic``, ``stop_positions``; ``a_beat_shown_after_take``
+       and ``a_late_abort_after_last`` of the output checker
+   * - 27
+     - The fence of a flushed job is set in the cycle after the flush, so a
+       ``TAG_RELEASE`` in that cycle met the fence request and left the tag
+       fenced, which the specification did not state.
+     - low
+     - Text only. The specification fences the tag from the cycle after the
+       flush. Firmware learns of the flush from the INPUT_ERROR record,
+       which is pushed later.
+     - ``fence_meet``
