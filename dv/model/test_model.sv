@@ -401,6 +401,18 @@ module test_model;
 
   // Z = 4, two layers of three edges, offset 2, early decision at threshold 30
   // One hand-worked layer visit against its expected state and write counts
+  // Three planes, offset 2 and early decision, for the layers worked by hand
+  function automatic nyl_job_cfg hand_config(int threshold[NumThresholds]);
+    nyl_job_cfg cfg;
+    cfg = new();
+    cfg.planes = 3;
+    cfg.llr = '{20, -3, 9, -14, 2, -31, 40, -128};
+    cfg.offset = 2;
+    cfg.ed_enable = 1'b1;
+    cfg.threshold = threshold;
+    return cfg;
+  endfunction
+
   function automatic void check_visit(nyl_ref_decoder decoder, int visit, int expected[16],
                                       bit expected_frozen[16], int unsat, bit clean,
                                       int posterior_writes, int sign_writes, int magnitude_writes);
@@ -431,12 +443,7 @@ module test_model;
     decoder = new();
     check(code.set_table(4, 2, 4, '{3, 3}, '{0, 1, 2, 1, 2, 3}, '{0, 1, 3, 0, 0, 2}),
           "hand code table");
-    cfg = new();
-    cfg.planes = 3;
-    cfg.llr = '{20, -3, 9, -14, 2, -31, 40, -128};
-    cfg.offset = 2;
-    cfg.ed_enable = 1'b1;
-    cfg.threshold = '{30, 30, 30, 30};
+    cfg = hand_config('{30, 30, 30, 30});
 
     // Table indices: column 0 lanes 0 to 7 in order, column 2 6 0 5 2, column 3 all 0
     beats = '{
@@ -527,12 +534,7 @@ module test_model;
     decoder = new();
     check(code.set_table(4, 2, 4, '{3, 4}, '{0, 1, 0, 1, 2, 3, 3}, '{0, 1, 2, 0, 0, 1, 1}),
           "repeated column table");
-    cfg = new();
-    cfg.planes = 3;
-    cfg.llr = '{20, -3, 9, -14, 2, -31, 40, -128};
-    cfg.offset = 2;
-    cfg.ed_enable = 1'b1;
-    cfg.threshold = '{30, 10, 10, 10};
+    cfg = hand_config('{30, 10, 10, 10});
 
     // Table indices: column 0 7 7 7 3, column 1 2 7 2 1, column 2 7 4 2 1, column 3 0 6 7 2
     beats = '{
