@@ -1662,8 +1662,9 @@ The results are given in the table below. Every test also passed on an
 unchanged copy. M02, M07 and M14 left the table when the input path was
 reworked for back-to-back frames and their lines were gone, and a second
 draw added the control rows M31 to M33 in their place. Of the 30 rows in
-force, 28 are killed by their test and two are waived, and none is proved
-equivalent.
+force, 29 are killed by their test and one is waived, and none is proved
+equivalent. The figures are from a run of ``make mutants`` with
+``MUTANT_JOBS=3`` on a clean clone of the final sources (929 s).
 
 =====  ====================  ========  ============  ===============================  ========
 Id     File                  Class     Operator      Test                             Result
@@ -1685,7 +1686,7 @@ M14    ``nyl_ingest``        control   and-or        top reduced framing 35     
 M15    ``nyl_jobq``          control   drop-term     top reduced queues 36            killed
 M16    ``nyl_sched``         control   invert        unit sched                       killed
 M17    ``nyl_out``           datapath  swap-arms     top reduced abort 33             killed
-M18    ``nyl_sched``         datapath  swap-arms     unit sched                       waived
+M18    ``nyl_sched``         datapath  swap-arms     unit sched                       killed
 M19    ``nyl_out``           datapath  plus-minus    top default framing 11           killed
 M20    ``nyl_cnu_write``     datapath  const-1       unit cnu 32_0                    waived
 M21    ``nyl_sched``         datapath  invert        unit sched                       killed
@@ -1711,11 +1712,14 @@ with the code table and the check node timing played by the testbench. The
 walk runs three visits past the last iteration before the limit verdict is
 given, and every operation must keep the walk order and carry iteration
 ``min(visit, 255)``. Under the fault the 256th visit carries iteration 0,
-and the test fails. ``M18`` and ``M20`` are waived with the reasons in their
-notes: ``M18`` moves the first read of a codeword one cycle later and
-changes nothing else, and ``M20`` sets a bit that the posterior banks of
-the builds concerned never store. An eqy proof of ``M20`` was attempted
-and did not finish, so it is not claimed.
+and the test fails. ``M18`` moves the first read of a codeword one cycle
+later. It was waived while the scheduler testbench saw no difference inside
+its start bound, and is killed since that testbench feeds tables with
+columns outside the code, where the delay changes whether a job meets an
+abort or a table parity stop first. ``M20`` is waived with the reason in its
+note: it sets a bit that the posterior banks of the builds concerned never
+store. An eqy proof of ``M20`` was attempted and did not finish, so it is
+not claimed.
 
 7.5 Run time
 ------------
