@@ -424,22 +424,25 @@ MB with the platform's flops, which took 19 minutes and 3.4 GB to build).
 5.3 Results
 -----------
 
-The results of one ``make gls`` are given in the table below. They were
-taken on the sources before the check node unit dropped the writes of a
-layer visit whose read pass sees a parity error. Wall times were taken on
-the shared machine with other jobs running, and those of the Icarus runs
-include the compile. The peak memory of the Icarus runs is that of the whole
-``make gls``.
+The results of one ``make gls`` are given in the table below. The netlist
+and the Icarus and Verilator results are from a whole ``make gls`` on a
+clean clone of the final sources, which passed in 1,218 s of wall time with
+layouts running beside it. The wall times and peak memory of the steps are
+from an earlier run on the sources before the last changes to the check
+node unit, the job queue and the input unit, which passed alike. Wall times
+were taken on the shared machine with other jobs running, and those of the
+Icarus runs include the compile. The peak memory of the Icarus runs is that
+of the whole ``make gls``.
 
 =====================================  ==========================  ==========  ===========
 Step                                   Result                      Wall time   Peak memory
 =====================================  ==========================  ==========  ===========
-Synthesis of the reduced build         102,578 cells               7 min 22 s  0.6 GB
+Synthesis of the reduced build         102,969 cells               7 min 22 s  0.6 GB
 ``gls-reset``                          Pass, 202 ns simulated      34 s        1.2 GB
 ``gls-x-decode``                       Pass, 1,297 ns simulated    52 s        1.2 GB
 ``gls-random-decode``                  Pass, 1,297 ns simulated    70 s        1.2 GB
 Verilator build of ``gls``             No warning                  4 min 37 s  1.9 GB
-``gls-decode``                         10 of 10 tests pass         101 s
+``gls-decode``                         10 of 10 tests pass         108 s
 =====================================  ==========================  ==========  ===========
 
 The runs of ``gls-decode`` are given in the table below. Every run ended
@@ -449,16 +452,16 @@ testbench counts them at the end of the test.
 ==================  ====  ====  ================================================  ======  =========
 Test                Seed  Jobs  Status                                            Cycles  Wall time
 ==================  ====  ====  ================================================  ======  =========
-``reduced_smoke``   31    76    66 ``SUCCESS``, 2 ``CRC_FAIL``, 8 ``LIMIT``       29,635  18 s
-``stop_positions``  32    104   32 ``SUCCESS``, 40 ``LIMIT``, 32 ``ABORTED``      19,880  13 s
-``framing``         35    36    26 ``SUCCESS``, 1 ``ABORTED``, 9 ``INPUT_ERROR``  6,391   4 s
-``queues``          36    57    57 ``SUCCESS``                                    13,966  9 s
-``abort``           33    42    27 ``SUCCESS``, 2 ``LIMIT``, 13 ``ABORTED``       10,976  7 s
-``reset``           34    16    16 ``SUCCESS``                                    7,422   5 s
-``soft``            37    60    35 ``SUCCESS``, 25 ``LIMIT``                      34,921  23 s
-``soft_recovery``   39    12    6 ``SUCCESS``, 6 ``STALL``                        6,902   5 s
-``corners``         81    24    13 ``SUCCESS``, 1 ``CRC_FAIL``, 10 ``LIMIT``      10,670  7 s
-``early_decision``  84    52    43 ``SUCCESS``, 9 ``LIMIT``                       16,609  10 s
+``reduced_smoke``   31    76    66 ``SUCCESS``, 2 ``CRC_FAIL``, 8 ``LIMIT``       29,635  20 s
+``stop_positions``  32    104   32 ``SUCCESS``, 40 ``LIMIT``, 32 ``ABORTED``      19,886  14 s
+``framing``         35    36    26 ``SUCCESS``, 1 ``ABORTED``, 9 ``INPUT_ERROR``  6,395   4 s
+``queues``          36    57    57 ``SUCCESS``                                    13,922  9 s
+``abort``           33    42    27 ``SUCCESS``, 2 ``LIMIT``, 13 ``ABORTED``       11,008  8 s
+``reset``           34    16    16 ``SUCCESS``                                    7,422   6 s
+``soft``            37    60    35 ``SUCCESS``, 25 ``LIMIT``                      34,917  25 s
+``soft_recovery``   39    12    6 ``SUCCESS``, 6 ``STALL``                        6,902   4 s
+``corners``         81    24    13 ``SUCCESS``, 1 ``CRC_FAIL``, 10 ``LIMIT``      10,690  7 s
+``early_decision``  84    52    43 ``SUCCESS``, 9 ``LIMIT``                       16,635  11 s
 ==================  ====  ====  ================================================  ======  =========
 
 The runs were not compared with RTL runs of the same seeds record by

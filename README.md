@@ -153,8 +153,8 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | Layout of `nyl_sched` with the column counts, same figures | 16,346 cells, 2,065.2 um2, +521.8, +777.7, +47.6, +11.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | Layout of `nyl_ingest` (Z = 32), same figures, on the sources before its reset job and token registers | 10,140 cells, 1,158.6 um2, +257.2, +676.3, +28.6, +15.8 ps, 0, 0 (-1.8 ps BC hold in the first attempt, with 150 ps of port latency) | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
 | Layout of `nyl_code_table`, same figures | 5,147 cells (26 fakeregfile_128x64), 7,745.0 um2, +706.3, +1,285.8, +81.2, +19.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
-| Reduced build netlist (102,578 cells, sources before the poisoned layer visits) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
-| Same netlist under the top-level testbench in Verilator, the ten tests of the reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 10 of 10 pass (479 jobs in 157,372 cycles, 101 s) | all pass | `make gls` (`gls-decode`) |
+| Reduced build netlist (102,969 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
+| Same netlist under the top-level testbench in Verilator, the ten tests of the reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 10 of 10 pass (479 jobs in 157,412 cycles, 108 s) | all pass | `make gls` (`gls-decode`) |
 
 ## Known issues
 
