@@ -75,12 +75,13 @@ register keeps its pre-release value 0x4E594C01.
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
-The checks were last timed one by one on clean clones of the final sources,
-on eight cores shared with other builds: `make lint` 36 s, `make elab` 289 s,
-`make test`
-1,234 s (85 runs) and `make formal` 872 s beside `make coverage` 1,777 s. `make
-mutants` was not timed on these sources. CI runs the proofs beside coverage.
-The whole run is well over the half hour that CI aims at.
+The checks were last run one by one on clean clones of the final sources,
+on eight cores shared with layout runs, with an empty HOME: `make lint`
+passed in 55 s, `make elab` passed, `make test` passed 103 runs with no
+failure in 1,775 s (the simulation builds held to two compile jobs), `make
+formal` passed in 448 s, `make mutants` passed in 929 s (`MUTANT_JOBS=3`)
+and `make coverage` passed in 2,561 s. CI runs the proofs beside coverage. The whole run is well
+over the half hour that CI aims at.
 
 | Target | What it runs |
 | --- | --- |
@@ -125,7 +126,7 @@ target that measured it.
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
 | Three-plane soft read, SNR at a frame error rate of 10^-2 (2,000 codewords a point, limit 20): fixed-point model 6.273 dB, floating-point sum-product 6.207 dB | 0.066 dB gap | at most 0.25 dB | `make fer` |
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
-| RTL line and branch coverage over the CI tests, checkers excluded | 99.6 % of lines, 99.1 % of branches | at least 90 % each | `make coverage` |
+| RTL line and branch coverage over the CI tests, checkers excluded | 99.6 % of lines (543/545), 99.1 % of branches (900/908), 65 of 65 cover points | at least 90 % each | `make coverage` |
 | Test plan cover points hit | 65 of 65 | all | `make coverage` |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
 | Mutants killed | 28 killed, 2 waived (M18, M20) | all but at most two waived | `make mutants` |
