@@ -137,9 +137,8 @@ module nyl_jobq
   localparam int unsigned PerfRegionLsb = WordLsb + WordW;
   localparam int unsigned DegWordBits = DegPerWord * DegW;
 
-  // The information bits end with the 32-bit CRC, and a code must leave at
-  // least one payload bit ahead of it (two information columns at Z = 32)
-  localparam int unsigned CrcW = 32;
+  // A code must leave at least one payload bit ahead of the CRC (two
+  // information columns at Z = 32)
   localparam int unsigned MinInfoCols = CrcW / Lanes + 1;
 
   typedef enum logic [2:0] {

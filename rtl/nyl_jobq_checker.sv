@@ -319,12 +319,12 @@ module nyl_jobq_checker
     a_busy_header_stable :
     assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> header == header_q);
 
-    // A valid code leaves at least one payload bit ahead of the 32-bit CRC
+    // A valid code leaves at least one payload bit ahead of the CRC
     a_valid_header_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) header.valid |->
                      header.rows >= RowW'(MinRows) && header.rows <= RowW'(MaxRows) &&
                      header.cols > ColW'(header.rows) && header.cols <= ColW'(MaxCols) &&
-                     (int'(header.cols) - int'(header.rows)) * Lanes > 32);
+                     (int'(header.cols) - int'(header.rows)) * Lanes > int'(CrcW));
 
     for (genvar row = 0; row < MaxRows; row++) begin : g_row
       a_valid_degree_in_range :

@@ -43,7 +43,6 @@ module nyl_out
   localparam int unsigned BufferDepth = 4;
   localparam int unsigned BufferPtrW = $clog2(BufferDepth);
   localparam int unsigned BufferCountW = $clog2(BufferDepth + 1);
-  localparam int unsigned CrcW = 32;
   localparam int unsigned CrcBitsW = $clog2(Lanes + 1);
   localparam int unsigned CrcCountW = 3;
   localparam logic [CrcW-1:0] CrcXorOut = 32'hFFFF_FFFF;

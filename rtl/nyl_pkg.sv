@@ -22,6 +22,9 @@ package nyl_pkg;
   localparam int unsigned MinDeg = 4;
   localparam int unsigned DefaultLanes = 256;
 
+  // The information bits of a codeword end with its CRC-32
+  localparam int unsigned CrcW = 32;
+
   localparam int unsigned RowW = 5;
   localparam int unsigned ColW = 8;
   localparam int unsigned DegW = 6;
