@@ -1,0 +1,145 @@
+..
+   ==========================================================================
+   trk_microarchitecture.rst
+   Tracking engine units, memories and internal interfaces
+   ==========================================================================
+
+=============================================================
+Nylon-LDPC Read-Threshold Tracking Engine Microarchitecture
+=============================================================
+
+1. Units
+========
+
+``nyl_trk_top`` holds four units and the reset synchronizer. The units are
+given in the table below.
+
+================  ==============================================  =========================================
+Unit              Owns                                            Talks to
+================  ==============================================  =========================================
+``nyl_trk_regs``  APB registers, job queue (8), completion        APB, ``nyl_trk_hist`` (offer, abort,
+                  queue (8), abort, interrupt, context command    unknown frames), ``nyl_trk_est``
+                  registers                                       (reserve, record, abort),
+                                                                  ``nyl_trk_ctx`` (context commands)
+``nyl_trk_hist``  Frame matching, column assembly, per-level      ``s_axis``, ``nyl_trk_regs``,
+                  counts, the waiting page                        ``nyl_trk_est`` (page)
+``nyl_trk_est``   Page estimate, context update, completion       ``nyl_trk_hist``, ``nyl_trk_ctx``,
+                  record                                          ``nyl_trk_regs``
+``nyl_trk_ctx``   Context table (256 x 63 bits with parity),      ``nyl_trk_est``, ``nyl_trk_regs``,
+                  context valid flags, read-port arbitration,     lookup port
+                  held APB writes, lookup pipeline
+================  ==============================================  =========================================
+
+The job queue of ``nyl_trk_regs`` holds every outstanding job, from its
+submit to the push of its completion record, with three pointers: the next
+free entry, the offered job and the oldest job. A job leaves the queue when
+its record is pushed, so the queue also gives the outstanding tags for the
+``SUBMIT_TAG`` check. ``nyl_trk_est`` takes job fields only from the page that
+``nyl_trk_hist`` hands it.
+
+The context valid flags sit in ``nyl_trk_ctx`` beside the table rather than
+in the register unit, because the lookup and the estimator read a flag in the
+cycle of their table read and a landing APB write sets it.
+
+2. Memories
+===========
+
+The context table is one ``nyl_ram_1r1w`` of 256 words of 63 bits with one
+parity bit per word, mapped to two ``fakeregfile_128x64`` macros. Its read
+port serves the estimator, APB read commands and lookups in that order of
+priority. Its write port serves the estimator and APB write commands, the
+estimator first. The queues and the staged fields are flops.
+
+3. Internal interfaces
+======================
+
+Signals are named source_destination_meaning. Every valid, pulse and ready
+below is driven from a flop of its source unless the table says otherwise.
+
+3.1 Offer and abort
+-------------------
+
+The offer and abort signals are given in the table below.
+
+========================  ======  =================  ==================================================
+Signal                    Width   Driver             Meaning
+========================  ======  =================  ==================================================
+``regs_hist_offer_valid``  1      ``nyl_trk_regs``   A job is offered (the oldest whose frame has not started)
+``regs_hist_offer``        struct ``nyl_trk_regs``   ``nyl_trk_offer_t``: job fields and aborted flag
+``hist_regs_offer_take``   1      ``nyl_trk_hist``   The offered job is taken in this cycle
+``hist_regs_unknown``      1      ``nyl_trk_hist``   A frame with another tag starts being discarded
+``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3)
+========================  ======  =================  ==================================================
+
+``hist_regs_offer_take`` may be combinational from ``s_axis`` and is high
+only while ``regs_hist_offer_valid`` is high. The offer advances in the cycle
+after a take. A job is taken in the cycle its frame's first beat is accepted,
+or, when the offered job is aborted, in any cycle in which no frame is in
+progress. An abort in the cycle of a take applies to the job taken, so
+``nyl_trk_hist`` marks it aborted. ``nyl_trk_regs`` marks every queued job
+that has not been taken aborted in the abort cycle.
+
+3.2 Page handoff
+----------------
+
+The page handoff is a valid and ready pair, given in the table below.
+
+========================  ======  =================  ==================================================
+Signal                    Width   Driver             Meaning
+========================  ======  =================  ==================================================
+``hist_est_page_valid``    1      ``nyl_trk_hist``   A page waits
+``hist_est_page``          struct ``nyl_trk_hist``   ``nyl_trk_page_t``: job, flags and counts
+``est_hist_page_ready``    1      ``nyl_trk_est``    The estimator takes the page when valid
+========================  ======  =================  ==================================================
+
+``nyl_trk_hist`` sets the aborted flag of the waiting page in the abort cycle.
+A page taken in the abort cycle is aborted by ``nyl_trk_est``.
+
+3.3 Completion
+--------------
+
+The completion signals are given in the table below.
+
+========================  ======  =================  ==================================================
+Signal                    Width   Driver             Meaning
+========================  ======  =================  ==================================================
+``regs_est_cpl_room``      1      ``nyl_trk_regs``   An entry can be reserved (records plus reservations below 8)
+``est_regs_cpl_reserve``   1      ``nyl_trk_est``    Reserve one entry, only while room is high
+``est_regs_cpl_valid``     1      ``nyl_trk_est``    Push a record into the reserved entry
+``est_regs_cpl``           struct ``nyl_trk_est``    ``nyl_trk_cpl_t``
+========================  ======  =================  ==================================================
+
+The estimator holds at most one reservation and pushes exactly one record
+per job, into its reservation. A push removes the job from the job queue in
+the same cycle.
+
+3.4 Context table
+-----------------
+
+The context table signals are given in the table below.
+
+========================  ======  =================  ==================================================
+Signal                    Width   Driver             Meaning
+========================  ======  =================  ==================================================
+``est_ctx_rd_valid``       1      ``nyl_trk_est``    Read request, held until granted
+``est_ctx_rd_ctx``         8      ``nyl_trk_est``    Context to read
+``ctx_est_rd_ready``       1      ``nyl_trk_ctx``    Grant, combinational, low while an APB write to
+                                                     that context waits
+``ctx_est_rsp_valid``      1      ``nyl_trk_ctx``    Read result, a fixed number of cycles after the grant
+``ctx_est_rsp``            struct ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t``: word, valid flag, parity error
+``est_ctx_wr_valid``       1      ``nyl_trk_est``    Write the context, always accepted
+``est_ctx_wr_ctx``         8      ``nyl_trk_est``    Context to write
+``est_ctx_wr_word``        63     ``nyl_trk_est``    Word to write
+``est_ctx_hold``           1      ``nyl_trk_est``    The estimator holds a context, from its read grant
+                                                     to its record push
+``est_ctx_hold_ctx``       8      ``nyl_trk_est``    The context held
+``regs_ctx_cmd_valid``     1      ``nyl_trk_regs``   A context command, one at a time
+``regs_ctx_cmd``           struct ``nyl_trk_regs``   ``nyl_trk_ctx_cmd_t``
+``ctx_regs_cmd_done``      1      ``nyl_trk_ctx``    The command has finished (write landed, read data ready)
+``ctx_regs_rsp``           struct ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t`` of a read, valid with done
+========================  ======  =================  ==================================================
+
+``nyl_trk_regs`` keeps ``CTX_STATUS.busy`` set from a command until its
+``ctx_regs_cmd_done``, so ``nyl_trk_ctx`` holds at most one APB command. A
+table read in the same cycle as a write to the same context returns the
+written word.
