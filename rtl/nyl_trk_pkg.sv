@@ -88,7 +88,7 @@ package nyl_trk_pkg;
     logic                  update;
     nyl_trk_dac_t          read_offset;
     logic [TrkMinErrW-1:0] min_err;
-    nyl_trk_soft_t         soft;
+    nyl_trk_soft_t         soft_offset;
   } nyl_trk_job_t;
 
   // Job offered by nyl_trk_regs to nyl_trk_hist
