@@ -6,6 +6,10 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
+# Lists that included makefiles extend, such as COV_DATA, are named as $$(LIST)
+# in prerequisites, so they are read in full whatever the include order
+.SECONDEXPANSION:
+
 ROOT  := $(abspath .)
 BUILD := $(ROOT)/build
 PYTHON ?= python3
@@ -91,23 +95,45 @@ include syn/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
+# =============================================================================
+# Test command
+# =============================================================================
+
 .PHONY: test-unit test-unit-cnu test-unit-sched test-unit-sched-limit
 
-# The test command: model self-check, unit tests of the hardest units and the
-# top-level list
-test: code-check test-model test-unit
+# Model self-check, unit tests of the hardest units and the top-level list.
+# Another makefile adds its own targets with TEST_TARGETS +=.
+TEST_TARGETS += code-check test-model test-unit
+
+test: $$(TEST_TARGETS)
 	$(MAKE) test-top
 
 test-unit: test-unit-cnu test-unit-sched test-unit-sched-limit
 
-test-unit-cnu:
-	$(MAKE) -C dv/unit/cnu test
+# -----------------------------------------------------------------------------
+# Unit tests
+# -----------------------------------------------------------------------------
 
-test-unit-sched:
-	$(MAKE) -C dv/unit/sched test test-core
+# The check node and scheduler runs also leave the unit's coverage data. Like
+# the top-level list, they run on every make test and for make coverage only
+# when their data is missing or older than the sources.
+TEST_GOALS  += test-unit test-unit-cnu test-unit-sched
+UNIT_DEPEND := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/dv/macros/*.sv $(ROOT)/dv/tests/cases/*) \
+               $(ROOT)/dv/coverage/nyl_cover.vlt
+UNIT_DATA   := $(BUILD)/unit/cnu/coverage.dat $(BUILD)/unit/sched/coverage.dat
+COV_DATA    += $(UNIT_DATA)
+
+test-unit-cnu: $(BUILD)/unit/cnu/coverage.dat
+
+test-unit-sched: $(BUILD)/unit/sched/coverage.dat
+
+$(UNIT_DATA): $(BUILD)/unit/%/coverage.dat: $(UNIT_DEPEND) $$(wildcard $(ROOT)/dv/unit/$$*/*) \
+                                           $$(TEST_FORCE)
+	rm -f $@
+	$(MAKE) -C dv/unit/$* test-all BUILD=$(BUILD)/unit/$*
 
 test-unit-sched-limit:
-	$(MAKE) -C dv/unit/sched_limit test
+	$(MAKE) -C dv/unit/sched_limit test BUILD=$(BUILD)/unit/sched_limit
 
 clean:
 	rm -rf $(BUILD)

@@ -28,10 +28,15 @@ LONG_TIMEOUT ?= 7200
 SIM_FLAGS := --binary --timing --assert -j 0 --timescale 1ns/1ps --top-module nyl_tb \
              -CFLAGS -O2
 
+# The test builds carry the coverage points as well as the assertions, so one
+# pass of the CI list gives the results of make test and the data of make
+# coverage. make mutants clears SIM_COVER, as its runs keep no data.
+SIM_COVER := --coverage-line --coverage-user $(ROOT)/dv/coverage/nyl_cover.vlt
+
 SIM_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f \
                           $(ROOT)/dv/tb/*.sv $(ROOT)/dv/tb/*.svh $(ROOT)/dv/tb/*.f \
                           $(ROOT)/dv/tb/*.vlt $(ROOT)/dv/model/*.sv $(ROOT)/dv/model/*.svh \
-                          $(ROOT)/dv/macros/*.sv) \
+                          $(ROOT)/dv/macros/*.sv $(ROOT)/dv/coverage/nyl_cover.vlt) \
                $(ROOT)/dv/sim.mk
 
 SIM_RUN := $(PYTHON) $(ROOT)/dv/tools/run_tests.py --sim-dir $(SIM_DIR) --cases \
@@ -47,7 +52,7 @@ sim-build: $(foreach config,$(SIM_CONFIGS),$(SIM_DIR)/$(config)/Vnyl_tb)
 
 $(SIM_DIR)/%/Vnyl_tb: $(SIM_SOURCES)
 	mkdir -p $(SIM_DIR)/$*
-	verilator $(SIM_FLAGS) $($*_SIM) -Mdir $(SIM_DIR)/$* -o Vnyl_tb \
+	verilator $(SIM_FLAGS) $($*_SIM) $(SIM_COVER) -Mdir $(SIM_DIR)/$* -o Vnyl_tb \
 	  $(ROOT)/dv/tb/nyl_tb.vlt -F $(ROOT)/rtl/nyl.f -F $(ROOT)/rtl/nyl_checkers.f \
 	  -F $(ROOT)/dv/tb/nyl_tb.f \
 	  > $(SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$*/build.log; exit 1; }
@@ -92,8 +97,24 @@ $(SIM_DIR)/gls/Vnyl_tb: $(SIM_SOURCES) $(SIM_NETLIST) $(ROOT)/dv/gls/nyl_gls.vlt
 # Runs
 # -----------------------------------------------------------------------------
 
-test-top: sim-build
-	$(SIM_RUN) --list $(ROOT)/dv/tests/ci.list --log-dir $(TEST_DIR) --timeout $(SIM_TIMEOUT)
+# A complete pass of the CI list leaves TOP_DONE beside the logs and a
+# coverage data file per passing run. make test runs the list every time,
+# while make coverage runs it only when no pass is newer than the builds.
+TOP_LIST  := $(ROOT)/dv/tests/ci.list
+TOP_DONE  := $(TEST_DIR)/ci.done
+TEST_GOALS += all test test-top
+TEST_FORCE  = $(if $(filter $(TEST_GOALS),$(or $(MAKECMDGOALS),all)),FORCE)
+
+.PHONY: FORCE
+FORCE:
+
+test-top: $(TOP_DONE)
+
+$(TOP_DONE): $(foreach config,$(SIM_CONFIGS),$(SIM_DIR)/$(config)/Vnyl_tb) $(TOP_LIST) \
+             $$(TEST_FORCE)
+	rm -f $@
+	$(SIM_RUN) --list $(TOP_LIST) --log-dir $(TEST_DIR) --timeout $(SIM_TIMEOUT) --coverage
+	touch $@
 
 test-long: sim-build
 	$(SIM_RUN) --list $(ROOT)/dv/tests/long.list --log-dir $(TEST_DIR)/long \
@@ -106,4 +127,5 @@ sim-run: $(SIM_DIR)/$(CFG)/Vnyl_tb
 	mkdir -p $(TEST_DIR)
 	cd $(ROOT) && $(SIM_DIR)/$(CFG)/Vnyl_tb +TEST=$(TEST) +SEED=$(SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +CASES=$(ROOT)/dv/tests/cases \
+	  +verilator+coverage+file+$(TEST_DIR)/$(CFG)_$(TEST)_$(SEED).dat \
 	  | tee $(TEST_DIR)/$(CFG)_$(TEST)_$(SEED).log

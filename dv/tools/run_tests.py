@@ -62,10 +62,14 @@ def parse_list(path):
 def execute(run, args):
     binary = args.sim_dir / run.config / "Vnyl_tb"
     log = args.log_dir / f"{run.name}.log"
+    data = args.log_dir / f"{run.name}.dat"
+    partial = data.with_suffix(".dat.part")
     command = [str(binary), f"+TEST={run.test}", f"+SEED={run.seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{run.seed}",
-               f"+CASES={args.cases}"]
+               f"+CASES={args.cases}", f"+verilator+coverage+file+{partial}"]
     start = time.monotonic()
+    data.unlink(missing_ok=True)
+    partial.unlink(missing_ok=True)
     if not binary.is_file():
         run.reason = f"no simulator at {binary}"
         log.write_text(run.reason + "\n")
@@ -100,6 +104,15 @@ def execute(run, args):
         run.reason = "TEST FAILED"
     else:
         run.passed = True
+
+    # Coverage data is kept from passing runs only
+    if run.passed and args.coverage:
+        if partial.is_file() and partial.stat().st_size > 0:
+            partial.replace(data)
+        else:
+            run.passed = False
+            run.reason = "no coverage data"
+    partial.unlink(missing_ok=True)
     return run
 
 
@@ -112,6 +125,8 @@ def main():
     parser.add_argument("--root", type=Path, default=Path.cwd())
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true",
+                        help="fail a run that leaves no coverage data")
     args = parser.parse_args()
 
     try:

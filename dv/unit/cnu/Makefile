@@ -28,13 +28,23 @@ SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_ram_parity.sv $(RTL)/nyl_ram_1r1w.sv $(R
            $(RTL)/nyl_edec_checker.sv $(RTL)/nyl_ram_1r1w_checker.sv $(MACROS) \
            $(HERE)/nyl_cnu_tb_pkg.sv $(HERE)/nyl_cnu_tb.sv
 
+# Coverage points are built in, and a run leaves its data beside its log.
+# make mutants clears COVER.
+COVER ?= --coverage-line --coverage-user $(ROOT)/dv/coverage/nyl_cover.vlt
+
 # Testbench warnings are waived in nyl_cnu_tb.vlt, so RTL warnings stay fatal
 VFLAGS := --binary --timing --assert -j 0 -Wall --top-module nyl_cnu_tb \
-          --x-assign unique --x-initial unique +define+NYL_ASAP7_MACROS $(HERE)/nyl_cnu_tb.vlt
+          --x-assign unique --x-initial unique +define+NYL_ASAP7_MACROS $(HERE)/nyl_cnu_tb.vlt \
+          $(COVER)
 
-.PHONY: test test-long build clean
+.PHONY: test test-all test-long build clean
 
 test: $(addprefix run-,$(CONFIGS))
+
+# The runs of make test and their merged coverage data
+test-all: test
+	verilator_coverage --write $(BUILD)/coverage.dat \
+	  $(foreach config,$(CONFIGS),$(foreach seed,$(SEEDS),$(BUILD)/$(config)/seed$(seed).dat))
 
 test-long: $(addprefix run-,$(LONG))
 
@@ -47,7 +57,7 @@ build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vnyl_cnu_tb)
 lanes = $(word 1,$(subst _, ,$(1)))
 early = $(word 2,$(subst _, ,$(1)))
 
-$(BUILD)/%/Vnyl_cnu_tb: $(SOURCES) $(HERE)/nyl_cnu_tb.vlt
+$(BUILD)/%/Vnyl_cnu_tb: $(SOURCES) $(HERE)/nyl_cnu_tb.vlt $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)/$*
 	verilator $(VFLAGS) -GLanes=$(call lanes,$*) -GEarlyDecision=$(call early,$*) \
 	  --Mdir $(BUILD)/$* $(SOURCES) > $(BUILD)/$*/build.log 2>&1 || \
@@ -55,8 +65,10 @@ $(BUILD)/%/Vnyl_cnu_tb: $(SOURCES) $(HERE)/nyl_cnu_tb.vlt
 
 run-%: $(BUILD)/%/Vnyl_cnu_tb
 	for seed in $(SEEDS); do \
+	  rm -f $(BUILD)/$*/seed$$seed.dat; \
 	  $(BUILD)/$*/Vnyl_cnu_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    +jobs=$(JOBS) > $(BUILD)/$*/seed$$seed.log 2>&1 || true; \
+	    +jobs=$(JOBS) +verilator+coverage+file+$(BUILD)/$*/seed$$seed.dat \
+	    > $(BUILD)/$*/seed$$seed.log 2>&1 || true; \
 	  grep "^PASS\|^FAIL\|^ERROR" $(BUILD)/$*/seed$$seed.log | head -n 20; \
 	  grep -q "^PASS" $(BUILD)/$*/seed$$seed.log; \
 	done

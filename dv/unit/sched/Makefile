@@ -31,12 +31,22 @@ CORE_SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_core.sv \
                 $(RTL)/nyl_ram_1r1w_checker.sv \
                 $(HERE)/nyl_sched_tb_pkg.sv $(HERE)/nyl_sched_tb.sv
 
+# Coverage points are built in, and a run leaves its data beside its log.
+# make mutants clears COVER.
+COVER ?= --coverage-line --coverage-user $(ROOT)/dv/coverage/nyl_cover.vlt
+
 VFLAGS := --binary --timing --assert -j 0 --top-module nyl_sched_tb \
-          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(COVER)
 
 RUN_FLAGS := +verilator+rand+reset+2 +codes=$(CODES)
 
-.PHONY: test test-core build clean
+.PHONY: test test-core test-all build clean
+
+# Both test targets and their merged coverage data
+test-all: test test-core
+	verilator_coverage --write $(BUILD)/coverage.dat \
+	  $(foreach seed,$(SEEDS),$(BUILD)/sched_seed$(seed).dat) \
+	  $(foreach lanes,256 32,$(foreach seed,$(CORE_SEEDS),$(BUILD)/core$(lanes)_seed$(seed).dat))
 
 # -----------------------------------------------------------------------------
 # Scheduler and termination
@@ -44,14 +54,16 @@ RUN_FLAGS := +verilator+rand+reset+2 +codes=$(CODES)
 
 test: $(BUILD)/sched/Vnyl_sched_tb
 	for seed in $(SEEDS); do \
+	  rm -f $(BUILD)/sched_seed$$seed.dat; \
 	  $(BUILD)/sched/Vnyl_sched_tb $(RUN_FLAGS) +verilator+seed+$$seed +seed=$$seed \
-	    +random=$(RANDOM) | tee $(BUILD)/sched_seed$$seed.log; \
+	    +random=$(RANDOM) +verilator+coverage+file+$(BUILD)/sched_seed$$seed.dat \
+	    | tee $(BUILD)/sched_seed$$seed.log; \
 	  grep -q "nyl_sched_tb: PASSED" $(BUILD)/sched_seed$$seed.log; \
 	done
 
 build: $(BUILD)/sched/Vnyl_sched_tb
 
-$(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES)
+$(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES) $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD)/sched $(SCHED_SOURCES)
 
@@ -62,13 +74,15 @@ $(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES)
 test-core: $(BUILD)/core256/Vnyl_sched_tb $(BUILD)/core32/Vnyl_sched_tb
 	for lanes in 256 32; do \
 	  for seed in $(CORE_SEEDS); do \
+	    rm -f $(BUILD)/core$${lanes}_seed$$seed.dat; \
 	    $(BUILD)/core$$lanes/Vnyl_sched_tb $(RUN_FLAGS) +verilator+seed+$$seed +seed=$$seed \
-	      +random=$(CORE_RANDOM) | tee $(BUILD)/core$${lanes}_seed$$seed.log; \
+	      +random=$(CORE_RANDOM) +verilator+coverage+file+$(BUILD)/core$${lanes}_seed$$seed.dat \
+	      | tee $(BUILD)/core$${lanes}_seed$$seed.log; \
 	    grep -q "nyl_sched_tb: PASSED" $(BUILD)/core$${lanes}_seed$$seed.log; \
 	  done; \
 	done
 
-$(BUILD)/core%/Vnyl_sched_tb: $(CORE_SOURCES) $(wildcard $(RTL)/*.sv)
+$(BUILD)/core%/Vnyl_sched_tb: $(CORE_SOURCES) $(wildcard $(RTL)/*.sv) $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD)/core$* -y $(RTL) +define+NYL_SCHED_TB_CORE \
 	  +define+NYL_TB_LANES=$* $(CORE_SOURCES)
