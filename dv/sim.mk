@@ -11,7 +11,7 @@
 # synthesis uses and simulate them with the models of dv/macros. The minimal
 # build keeps the flop arrays, so both wrapper variants are run.
 MACRO_MODELS := $(wildcard $(ROOT)/dv/macros/*.sv)
-MACRO_SIM    := +define+NYL_ASAP7_MACROS $(MACRO_MODELS)
+MACRO_SIM    := +define+NYL_ASAP7_MACROS $(patsubst $(ROOT)/%,%,$(MACRO_MODELS))
 
 SIM_CONFIGS := default minimal reduced
 default_SIM := -GLANES=256 -GED=1 -GSOFT=1 $(MACRO_SIM)
@@ -31,7 +31,7 @@ SIM_FLAGS := --binary --timing --assert -j 0 --timescale 1ns/1ps --top-module ny
 # The test builds carry the coverage points as well as the assertions, so one
 # pass of the CI list gives the results of make test and the data of make
 # coverage. make mutants clears SIM_COVER, as its runs keep no data.
-SIM_COVER := --coverage-line --coverage-user $(ROOT)/dv/coverage/nyl_cover.vlt
+SIM_COVER := --coverage-line --coverage-user dv/coverage/nyl_cover.vlt
 
 SIM_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f \
                           $(ROOT)/dv/tb/*.sv $(ROOT)/dv/tb/*.svh $(ROOT)/dv/tb/*.f \
@@ -50,11 +50,13 @@ SIM_RUN := $(PYTHON) $(ROOT)/dv/tools/run_tests.py --sim-dir $(SIM_DIR) --cases 
 
 sim-build: $(foreach config,$(SIM_CONFIGS),$(SIM_DIR)/$(config)/Vnyl_tb)
 
+# Sources are named relative to ROOT, so the C++ of a mutant's copy differs
+# from that of the sources only where the mutant does, and OBJCACHE can reuse
+# the rest
 $(SIM_DIR)/%/Vnyl_tb: $(SIM_SOURCES)
 	mkdir -p $(SIM_DIR)/$*
-	verilator $(SIM_FLAGS) $($*_SIM) $(SIM_COVER) -Mdir $(SIM_DIR)/$* -o Vnyl_tb \
-	  $(ROOT)/dv/tb/nyl_tb.vlt -F $(ROOT)/rtl/nyl.f -F $(ROOT)/rtl/nyl_checkers.f \
-	  -F $(ROOT)/dv/tb/nyl_tb.f \
+	cd $(ROOT) && verilator $(SIM_FLAGS) $($*_SIM) $(SIM_COVER) -Mdir $(SIM_DIR)/$* -o Vnyl_tb \
+	  dv/tb/nyl_tb.vlt -F rtl/nyl.f -F rtl/nyl_checkers.f -F dv/tb/nyl_tb.f \
 	  > $(SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$*/build.log; exit 1; }
 
 # -----------------------------------------------------------------------------

@@ -27,7 +27,8 @@ COV_DATA += $(COV_TOP)
 .PHONY: coverage
 
 # make coverage reuses the data of the last make test. Missing or stale data
-# is made by the same targets that make test runs.
+# is made by the same targets that make test runs. The builds name sources
+# relative to ROOT, so the annotation and the report run from there.
 coverage: $$(COV_DATA)
 	mkdir -p $(COV_DIR)
 	for data in $(COV_DATA); do \
@@ -35,8 +36,9 @@ coverage: $$(COV_DATA)
 	done
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)
 	rm -rf $(COV_DIR)/annotated
-	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
-	$(COV_REPORT) --root $(ROOT) --data $(COV_DIR)/merged.dat \
+	cd $(ROOT) && verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat \
+	  > /dev/null
+	cd $(ROOT) && $(COV_REPORT) --root $(ROOT) --data $(COV_DIR)/merged.dat \
 	  --exclusions $(COV_HERE)/exclusions --min-lines $(COV_MIN) --min-branches $(COV_MIN) \
 	  $(foreach run,$(COV_KNOWN),--left-out $(run)) | tee $(COV_DIR)/report.txt
 

@@ -57,11 +57,13 @@ build: $(foreach config,$(CONFIGS),$(BUILD)/$(config)/Vnyl_cnu_tb)
 lanes = $(word 1,$(subst _, ,$(1)))
 early = $(word 2,$(subst _, ,$(1)))
 
+# RTL files are named relative to the folder above RTL, so the C++ of a
+# mutant's copy differs from that of the sources only where the mutant does
 $(BUILD)/%/Vnyl_cnu_tb: $(SOURCES) $(HERE)/nyl_cnu_tb.vlt $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)/$*
-	verilator $(VFLAGS) -GLanes=$(call lanes,$*) -GEarlyDecision=$(call early,$*) \
-	  --Mdir $(BUILD)/$* $(SOURCES) > $(BUILD)/$*/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/$*/build.log; exit 1; }
+	cd $(RTL)/.. && verilator $(VFLAGS) -GLanes=$(call lanes,$*) -GEarlyDecision=$(call early,$*) \
+	  --Mdir $(BUILD)/$* $(patsubst $(RTL)/%,$(notdir $(RTL))/%,$(SOURCES)) \
+	  > $(BUILD)/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/$*/build.log; exit 1; }
 
 run-%: $(BUILD)/%/Vnyl_cnu_tb
 	for seed in $(SEEDS); do \

@@ -63,9 +63,14 @@ test: $(BUILD)/sched/Vnyl_sched_tb
 
 build: $(BUILD)/sched/Vnyl_sched_tb
 
+# RTL files are named relative to the folder above RTL, so the C++ of a
+# mutant's copy differs from that of the sources only where the mutant does
+LOCAL := $(notdir $(RTL))
+local  = $(patsubst $(RTL)/%,$(LOCAL)/%,$(1))
+
 $(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES) $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) --Mdir $(BUILD)/sched $(SCHED_SOURCES)
+	cd $(RTL)/.. && verilator $(VFLAGS) --Mdir $(BUILD)/sched $(call local,$(SCHED_SOURCES))
 
 # -----------------------------------------------------------------------------
 # Core at 256 and 32 lanes
@@ -84,8 +89,8 @@ test-core: $(BUILD)/core256/Vnyl_sched_tb $(BUILD)/core32/Vnyl_sched_tb
 
 $(BUILD)/core%/Vnyl_sched_tb: $(CORE_SOURCES) $(wildcard $(RTL)/*.sv) $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) --Mdir $(BUILD)/core$* -y $(RTL) +define+NYL_SCHED_TB_CORE \
-	  +define+NYL_TB_LANES=$* $(CORE_SOURCES)
+	cd $(RTL)/.. && verilator $(VFLAGS) --Mdir $(BUILD)/core$* -y $(LOCAL) +define+NYL_SCHED_TB_CORE \
+	  +define+NYL_TB_LANES=$* $(call local,$(CORE_SOURCES))
 
 clean:
 	rm -rf $(BUILD)

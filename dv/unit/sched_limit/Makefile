@@ -27,9 +27,12 @@ test: $(BUILD)/Vnyl_sched_limit_tb
 
 build: $(BUILD)/Vnyl_sched_limit_tb
 
+# RTL files are named relative to the folder above RTL, so the C++ of a
+# mutant's copy differs from that of the sources only where the mutant does
 $(BUILD)/Vnyl_sched_limit_tb: $(SOURCES)
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) --Mdir $(BUILD) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
+	cd $(RTL)/.. && verilator $(VFLAGS) --Mdir $(BUILD) \
+	  $(patsubst $(RTL)/%,$(notdir $(RTL))/%,$(SOURCES)) > $(BUILD)/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/build.log; exit 1; }
 
 clean:
