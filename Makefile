@@ -102,10 +102,11 @@ include dv/mutants/mutants.mk
 .PHONY: test-unit test-unit-cnu test-unit-sched test-unit-sched-limit
 
 # Model self-check, unit tests of the hardest units and the top-level list.
-# Another makefile adds its own targets with TEST_TARGETS +=.
+# Another makefile adds its own targets with TEST_TARGETS +=. The top-level
+# builds overlap the other tests, and their runs start after them.
 TEST_TARGETS += code-check test-model test-unit
 
-test: $$(TEST_TARGETS)
+test: $$(TEST_TARGETS) sim-build
 	$(MAKE) test-top
 
 test-unit: test-unit-cnu test-unit-sched test-unit-sched-limit

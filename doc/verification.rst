@@ -1037,12 +1037,13 @@ a frame held, a queue full) and fails on the watchdog when it is not reached.
 
 Code coverage of the RTL is measured with Verilator's line and branch points
 (``--coverage-line``), and the cover points of the testbench are counted with
-``--coverage-user``. ``make coverage`` builds the three top-level
-configurations and the ``nyl_cnu`` and ``nyl_sched`` unit testbenches with
-this instrumentation in ``build/coverage``, runs every line of
-``dv/tests/ci.list`` and the unit tests with their usual seeds, merges the
-data files with ``verilator_coverage`` and reports the figures per RTL file.
-The rules are kept in ``dv/coverage``.
+``--coverage-user``. The three top-level configurations and the ``nyl_cnu``
+and ``nyl_sched`` unit testbenches are always built with this
+instrumentation as well as with their assertions, so the runs of ``make
+test`` are also the coverage runs. Every run of ``dv/tests/ci.list`` leaves a
+data file beside its log, and the unit tests leave one per seed. ``make
+coverage`` merges these files with ``verilator_coverage`` and reports the
+figures per RTL file. The rules are kept in ``dv/coverage``.
 
 Every file in ``rtl`` is counted except the bound checkers
 (``*_checker.sv``). The points of the checkers, the testbenches and the model
@@ -1151,34 +1152,34 @@ Cover point                Bins                                                 
 4.4 Running coverage
 --------------------
 
-The coverage targets are given in the table below. They build into
-``build/coverage``, which holds one data file per run, the merged file
-``merged.dat``, the annotated sources in ``annotated`` and the report
-``report.txt``.
+``make coverage`` runs nothing that the last ``make test`` has run. The
+top-level list leaves ``build/test/ci.done`` when every run has passed, and
+the unit tests leave ``build/unit/cnu/coverage.dat`` and
+``build/unit/sched/coverage.dat``. A run that fails keeps no data. ``make
+coverage`` runs the list again only when ``ci.done`` is missing or older
+than a build, and a unit test only when its data is missing or older than
+the sources, so it also works on its own. ``make test`` runs everything on
+every call. Another makefile adds its own data files to ``COV_DATA``, and
+``make coverage`` merges them with the rest.
 
-==========================  ====================================================================
-Target                      Action
-==========================  ====================================================================
-``make coverage``           Build, run the CI list and the unit tests, merge, report and check
-``make coverage-build``     Build the three top-level configurations with coverage
-``make coverage-runs``      Run the CI list on the coverage builds
-``make coverage-unit``      Build and run the unit tests with coverage
-==========================  ====================================================================
+The files written by the coverage steps are given in the table below.
+
+====================================  ==========================================================
+File                                  Contents
+====================================  ==========================================================
+``build/test/<run>.dat``              Data of one passing run of the CI list
+``build/test/ci.done``                Left when the whole list has passed
+``build/unit/<unit>/coverage.dat``    Merged data of the unit tests of ``nyl_cnu`` or ``nyl_sched``
+``build/coverage/merged.dat``         All data files merged
+``build/coverage/annotated``          Annotated sources
+``build/coverage/report.txt``         Report and check
+====================================  ==========================================================
 
 The report lists the line and branch figures of every counted file, every
 point not hit with its source line, and the count of every cover point.
 
-The CPU time of a coverage run is given in the table below. The longest
-run (``accept_high``, about 250 s) can start only once the default build is
-done, so the two together set the wall time on eight cores.
-
-===============================================  ============
-Step                                             CPU time
-===============================================  ============
-Three top-level builds                           20 min
-Unit testbench builds and runs                   14 min
-30 runs of the CI list                           16 min
-===============================================  ============
+The instrumentation makes the top-level builds and runs slower than
+uninstrumented ones, but a CI run executes every run once instead of twice.
 
 4.5 Coverage results
 --------------------
@@ -1631,7 +1632,18 @@ default), each build single-threaded. Mutant builds compile the C++ without
 optimization, because a test runs for seconds while an optimized build takes
 minutes, and they do not stop on lint warnings, because a fault that leaves
 a signal unused is still a fault the test must catch. Lint itself is checked
-by ``make lint`` on the sources.
+by ``make lint`` on the sources. The builds leave out the coverage points,
+as no data of a mutant is kept.
+
+The C++ compiles go through ccache, which ``.ci/run`` installs when it is
+missing, with the cache in ``build/mutants/ccache``. Each generated C++ file
+is then compiled on its own (``--output-groups 0``), and the builds name the
+RTL files relative to the copy, so the C++ of a mutant differs from that of
+the unchanged copy only where the fault does. The unchanged copy of each
+build is therefore built first, on all ``MUTANT_JOBS`` slots, and the
+mutants of that build start once it is done and recompile only the files
+their fault changes. Without ccache the script prints a note and compiles
+every mutant in full, as one file per build.
 
 A mutant is killed when its test fails: a ``TEST FAILED`` line or no
 ``TEST PASSED`` line at the end of a top-level run, a unit testbench that
