@@ -74,22 +74,26 @@ register keeps its pre-release value 0x4E594C01.
 ## Running the checks
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
-The checks were last run one by one on clean clones of the final sources,
-on eight cores shared with layout runs, with an empty HOME: `make lint`
-passed in 55 s, `make elab` passed, `make test` passed 103 runs with no
-failure in 1,775 s (the simulation builds held to two compile jobs), `make
-formal` passed in 448 s, `make mutants` passed in 929 s (`MUTANT_JOBS=3`)
-and `make coverage` passed in 2,561 s. CI runs the proofs beside coverage. The whole run is well
-over the half hour that CI aims at.
+`make elab`, `make test` with `make formal` beside it, `make coverage` and
+`make mutants`, prints the time of each step and closes with the count of
+steps passed. With fewer than four cores `make formal` runs after `make
+test` instead of beside it. Every test runs once per CI run. The top-level
+and unit test builds carry the coverage points as well as their assertions,
+so `make test` leaves the coverage data and `make coverage` merges and checks
+it without running anything again. `make mutants` builds the unchanged copy
+of each testbench first and every mutant after it through ccache, so a
+mutant recompiles only the C++ that its fault changes. CI must finish within
+30 minutes on eight cores and within 100 minutes on two.
+
+The whole of `.ci/run` has not been timed since these changes.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list` |
+| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage |
 | `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs |
-| `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions` |
+| `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions`, from the data of the last `make test` (running only what is missing or stale) |
 | `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
 | `make sim-run TEST=<name> SEED=<n> [CFG=<build>]` | One top-level test |
@@ -176,7 +180,7 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI takes longer than half an hour | `make coverage` runs the whole top-level list again on instrumented builds, and `make mutants` builds a copy of the RTL per mutant. The last CI run on record took 2,388 s, and 24 top-level runs were added after it. Sharing the top-level runs between `make test` and `make coverage` would remove most of the repeat. |
+| CI time not measured as a whole | `.ci/run` runs every test once: `make test` runs the top-level list and the unit tests on builds that record coverage, `make coverage` only merges their data, `make formal` runs beside `make test`, and each mutant recompiles through ccache only the C++ that its fault changes. The changed steps were timed one at a time on a shared machine (see Running the checks), and the two-core time is estimated from their CPU time. A whole run on eight and on two cores has not been timed, so the 30-minute and 100-minute limits are not yet shown to hold. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
