@@ -11,8 +11,10 @@ yosys read_slang -F rtl/nyl.f --top nyl_top \
   -G Lanes=$lanes -G EarlyDecision=$ed -G SoftInput=$soft
 yosys hierarchy -check -top nyl_top
 yosys proc
-yosys opt_clean
 
 # latches and loops
+# The checks run on the design as proc leaves it. An opt_clean before them
+# took over a third of the time at full size, and without it they also see
+# the unused cells and wires that it would remove.
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys check -assert
