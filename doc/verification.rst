@@ -1617,7 +1617,7 @@ its first run. Two rows in ``nyl_cnu_read`` and ``nyl_cnu_write`` sit in
 code that only the builds without early decision use, so they run the
 ``32_0`` configuration. The CRC length of the last output beat of ``M19``
 is the same with and without the fault when Z is 32, so that row runs a
-``default`` test. A survivor keeps its row, its note records the test it
+256-lane test, on the ``minimal`` build, which is the smaller of the two. A survivor keeps its row, its note records the test it
 survived, and its test column names the new test written for it.
 
 7.3 Running
@@ -1694,7 +1694,7 @@ M15    ``nyl_jobq``          control   drop-term     top reduced queues 36      
 M16    ``nyl_sched``         control   invert        unit sched                       killed
 M17    ``nyl_out``           datapath  swap-arms     top reduced abort 33             killed
 M18    ``nyl_sched``         datapath  swap-arms     unit sched                       killed
-M19    ``nyl_out``           datapath  plus-minus    top default framing 11           killed
+M19    ``nyl_out``           datapath  plus-minus    top minimal framing 25           killed
 M20    ``nyl_cnu_write``     datapath  const-1       unit cnu 32_0                    waived
 M21    ``nyl_sched``         datapath  invert        unit sched                       killed
 M22    ``nyl_edec``          datapath  drop-term     unit cnu 32_1                    killed
@@ -1731,7 +1731,15 @@ not claimed.
 7.5 Run time
 ------------
 
-CI aims to finish ``make mutants`` in about ten minutes on eight cores. A
-run with ``MUTANT_JOBS=6`` on a clean clone, beside ``make formal`` on the same
-eight cores, took 1,185 s of wall time, and every unchanged copy passed. A
-run on an unloaded machine has not been measured.
+Most of a mutant's time is its build, and most of a build is the C++
+compile (123 s of 140 s for a reduced build on one core). With the object
+cache a mutant of the reduced build hit the cache for 259 of its 260 C++
+files and took 24 s of CPU time to build instead of 132 s. Each unchanged
+copy costs more than before, because its files are compiled one by one
+(358 s of CPU time for the reduced build), but this is paid once per build,
+not once per mutant. The figures were measured on a machine shared with a
+layout run and other builds.
+
+``M19`` runs on the ``minimal`` build, which has no macro models and neither
+option, instead of the ``default`` build, and so does its unchanged copy.
+Every other top-level row already ran on the ``reduced`` build.
