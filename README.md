@@ -85,7 +85,13 @@ of each testbench first and every mutant after it through ccache, so a
 mutant recompiles only the C++ that its fault changes. CI must finish within
 30 minutes on eight cores and within 100 minutes on two.
 
-The whole of `.ci/run` has not been timed since these changes.
+The changed steps were timed on eight cores shared with a layout run and
+other builds, so only their CPU times are given. One full-size elaboration
+took 140 s of CPU time and 3.0 GB at most, against 219 s and 3.8 GB with the
+`opt_clean` pass that used to precede the checks. A mutant of the reduced
+build took 24 s of CPU time to build from the cache, against 132 s for a
+full build. The whole of `.ci/run` has not been timed since these changes,
+on eight cores or on two.
 
 | Target | What it runs |
 | --- | --- |
