@@ -18,7 +18,8 @@ module nyl_code_table
     input  logic          ingest_ct_rd_en,
     input  nyl_ct_addr_t  ingest_ct_rd_addr,
     output nyl_ct_entry_t ct_ingest_rd_data,
-    output logic          ct_ingest_rd_perr
+    output logic          ct_ingest_rd_perr,
+    output logic          ct_jobq_clear_busy
 );
 
   localparam int unsigned EntryW = $bits(nyl_ct_entry_t);
@@ -59,9 +60,45 @@ module nyl_code_table
   logic [AddrW-1:0] core_rd_addr;
   logic [AddrW-1:0] ingest_rd_addr;
 
-  assign wr_addr        = word_address(jobq_ct_wr_addr);
   assign core_rd_addr   = word_address(core_ct_rd_addr);
   assign ingest_rd_addr = word_address(ingest_ct_rd_addr);
+
+  // ===========================================================================
+  // Clearing after reset
+  // ===========================================================================
+
+  // Every word of both copies is written once after reset, one word a cycle,
+  // with a column past every code, so an entry that firmware never wrote
+  // fails the job as a table error in the walk and in the scheduler. The
+  // register file refuses table writes and submits while this runs.
+  localparam nyl_ct_entry_t ClearEntry = '{column: '1, shift: '1};
+  localparam logic [AddrW-1:0] ClearLast = AddrW'(Depth - 1);
+
+  if (MaxCols > (2 ** ColW) - 1) begin : gen_clear_check
+    $error("nyl_code_table: the clearing column must lie past every code");
+  end
+
+  logic             clear_busy_q;
+  logic [AddrW-1:0] clear_addr_q;
+  logic             wr_en;
+  nyl_ct_entry_t    wr_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_busy_q <= 1'b1;
+      clear_addr_q <= '0;
+    end else if (clear_busy_q) begin
+      clear_busy_q <= clear_addr_q != ClearLast;
+      clear_addr_q <= clear_addr_q + 1'b1;
+    end
+  end
+
+  // Table writes
+  assign wr_en   = clear_busy_q || jobq_ct_wr_valid;
+  assign wr_addr = clear_busy_q ? clear_addr_q : word_address(jobq_ct_wr_addr);
+  assign wr_data = clear_busy_q ? ClearEntry : jobq_ct_wr_data;
+
+  assign ct_jobq_clear_busy = clear_busy_q;
 
   // ===========================================================================
   // Copy A, core
@@ -76,10 +113,10 @@ module nyl_code_table
   ) u_copy_a (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (jobq_ct_wr_valid),
+      .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_mask(1'b1),
-      .wr_data(jobq_ct_wr_data),
+      .wr_data(wr_data),
       .rd_en  (core_ct_rd_en),
       .rd_addr(core_rd_addr),
       .rd_data(ct_core_rd_data),
@@ -99,10 +136,10 @@ module nyl_code_table
   ) u_copy_b (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (jobq_ct_wr_valid),
+      .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_mask(1'b1),
-      .wr_data(jobq_ct_wr_data),
+      .wr_data(wr_data),
       .rd_en  (ingest_ct_rd_en),
       .rd_addr(ingest_rd_addr),
       .rd_data(ct_ingest_rd_data),

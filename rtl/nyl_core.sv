@@ -78,7 +78,9 @@ module nyl_core
   // Scheduler
   // ===========================================================================
 
-  nyl_sched u_sched (
+  nyl_sched #(
+      .Lanes(Lanes)
+  ) u_sched (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ingest_core_tok_valid  (ingest_core_tok_valid),

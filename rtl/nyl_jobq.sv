@@ -43,6 +43,7 @@ module nyl_jobq
     output logic                           jobq_ct_wr_valid,
     output nyl_ct_addr_t                   jobq_ct_wr_addr,
     output nyl_ct_entry_t                  jobq_ct_wr_data,
+    input  logic                           ct_jobq_clear_busy,
     // Completions from nyl_out
     input  logic                           out_jobq_cpl_valid,
     input  nyl_cpl_t                       out_jobq_cpl,
@@ -86,7 +87,8 @@ module nyl_jobq
   } job_cfg_reg_t;
 
   typedef struct packed {
-    logic [13:0] reserved_hi;
+    logic [12:0] reserved_hi;
+    logic        ct_clearing;
     logic        cpl_empty;
     logic        job_full;
     logic [2:0]  reserved_2;
@@ -373,6 +375,7 @@ module nyl_jobq
   logic                         code_locked;
   logic                         code_header_bad;
   logic                         ct_data_ok;
+  logic                         ct_data_clearing;
 
   assign code_cfg_write = code_cfg_reg_t'(pwdata);
 
@@ -407,13 +410,14 @@ module nyl_jobq
     if (write_code_deg) begin
       code_locked = code_hdr_q[apb_code].valid;
     end
-    if (write_ct_data) begin
+    if (write_ct_data && !ct_jobq_clear_busy) begin
       code_locked     = code_hdr_q[ct_addr_q.code].valid;
       code_header_bad = !code_hdr_q[ct_addr_q.code].valid && ct_addr_q.entry >= EdgeW'(MaxEdges);
     end
   end
 
-  assign ct_data_ok = write_ct_data & ~code_locked & ~code_header_bad;
+  assign ct_data_clearing = write_ct_data & ct_jobq_clear_busy;
+  assign ct_data_ok = write_ct_data & ~code_locked & ~code_header_bad & ~ct_jobq_clear_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,6 +573,12 @@ module nyl_jobq
         submit_error[ErrSubmitFenced] = 1'b1;
       end
     end
+
+    // The table clearing after reset comes first
+    if (write_submit && ct_jobq_clear_busy) begin
+      submit_error                = '0;
+      submit_error[ErrCtClearing] = 1'b1;
+    end
   end
 
   assign submit_ok = write_submit & ~|submit_error;
@@ -598,6 +608,7 @@ module nyl_jobq
     err_set[ErrAbortMiss]    = abort_miss;
     err_set[ErrLateAbort]    = cpl_push & out_jobq_cpl_late_abort;
     err_set[ErrPopEmpty]     = pop_empty;
+    err_set[ErrCtClearing]   = submit_error[ErrCtClearing] | ct_data_clearing;
   end
 
   // A new event wins over a write-one-to-clear of the same bit
@@ -631,7 +642,8 @@ module nyl_jobq
   logic apb_error;
   logic apb_error_q;
 
-  assign apb_error = bad_access | (|submit_error) | code_locked | code_header_bad | pop_empty;
+  assign apb_error = bad_access | (|submit_error) | code_locked | code_header_bad | pop_empty |
+      ct_data_clearing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -714,6 +726,7 @@ module nyl_jobq
     queue_status.cpl_count    = cpl_count;
     queue_status.job_full     = job_count == (SlotW + 1)'(QueueDepth);
     queue_status.cpl_empty    = cpl_count == '0;
+    queue_status.ct_clearing  = ct_jobq_clear_busy;
 
     cpl_head0                 = '0;
     if (cpl_count != '0) begin

@@ -28,6 +28,7 @@ module nyl_jobq_checker
     input nyl_code_hdr_t                        jobq_code_hdr          [  NumCodes],
     input logic                                 jobq_ct_wr_valid,
     input nyl_ct_addr_t                         jobq_ct_wr_addr,
+    input logic                                 ct_jobq_clear_busy,
     input logic                                 out_jobq_cpl_valid,
     input nyl_cpl_t                             out_jobq_cpl,
     input logic          [           SlotW-1:0] out_jobq_cpl_slot,
@@ -38,6 +39,7 @@ module nyl_jobq_checker
     input logic                                 apb_first,
     input logic                                 apb_error,
     input logic                                 submit_ok,
+    input logic                                 ct_data_ok,
     input logic                                 pop_ok,
     input logic                                 write_abort,
     input logic                                 write_err_status,
@@ -339,6 +341,16 @@ module nyl_jobq_checker
                    !jobq_code_hdr[jobq_ct_wr_addr.code].valid &&
                    jobq_ct_wr_addr.entry < EdgeW'(MaxEdges));
 
+  // Nothing reaches the code table or the queue while the table clears
+  a_no_submit_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_jobq_clear_busy |-> !submit_ok);
+
+  a_no_ct_write_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_jobq_clear_busy |-> !ct_data_ok);
+
+  a_ct_write_after_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_ct_wr_valid |-> !ct_jobq_clear_busy);
+
   a_ct_write_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) jobq_ct_wr_valid |-> $past(apb_first_write));
 
@@ -526,6 +538,7 @@ bind nyl_jobq nyl_jobq_checker #(
     .jobq_code_hdr          (jobq_code_hdr),
     .jobq_ct_wr_valid       (jobq_ct_wr_valid),
     .jobq_ct_wr_addr        (jobq_ct_wr_addr),
+    .ct_jobq_clear_busy     (ct_jobq_clear_busy),
     .out_jobq_cpl_valid     (out_jobq_cpl_valid),
     .out_jobq_cpl           (out_jobq_cpl),
     .out_jobq_cpl_slot      (out_jobq_cpl_slot),
@@ -535,6 +548,7 @@ bind nyl_jobq nyl_jobq_checker #(
     .apb_first              (apb_access),
     .apb_error              (apb_error),
     .submit_ok              (submit_ok),
+    .ct_data_ok             (ct_data_ok),
     .pop_ok                 (pop_ok),
     .write_abort            (write_abort),
     .write_err_status       (write_err_status),

@@ -305,7 +305,8 @@ package nyl_pkg;
   localparam int unsigned ErrAbortMiss = 9;
   localparam int unsigned ErrLateAbort = 10;
   localparam int unsigned ErrPopEmpty = 11;
-  localparam int unsigned NumErr = 12;
+  localparam int unsigned ErrCtClearing = 12;
+  localparam int unsigned NumErr = 13;
 
   // Interrupt causes
   localparam int unsigned IrqCplReady = 0;

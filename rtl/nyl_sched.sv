@@ -5,7 +5,9 @@
 
 module nyl_sched
   import nyl_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = 256
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           ingest_core_tok_valid,
@@ -328,12 +330,14 @@ module nyl_sched
   assign op_issue = issue_ready_q && !stop_now;
   assign push     = fetch_pending_q && (state_q == SchedRun);
 
-  // A copy A parity error or a column outside the code turns the rest of its
-  // layer into void operations. A bad column would otherwise address a bank
-  // word of another codeword or outside the bank.
+  // A copy A parity error, a column outside the code or a shift of Z or more
+  // turns the rest of its layer into void operations. A bad column would
+  // otherwise address a bank word of another codeword or outside the bank.
   logic entry_bad;
+  logic shift_bad;
 
-  assign entry_bad = ct_core_rd_perr || (ct_core_rd_data.column >= hdr_q.cols);
+  assign shift_bad = (ShiftW + 1)'(ct_core_rd_data.shift) >= (ShiftW + 1)'(Lanes);
+  assign entry_bad = ct_core_rd_perr || (ct_core_rd_data.column >= hdr_q.cols) || shift_bad;
 
   always_comb begin
     push_entry            = '0;

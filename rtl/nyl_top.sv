@@ -74,6 +74,7 @@ module nyl_top
   logic                       jobq_ct_wr_valid;
   nyl_ct_addr_t               jobq_ct_wr_addr;
   nyl_ct_entry_t              jobq_ct_wr_data;
+  logic                       ct_jobq_clear_busy;
   logic                       ingest_ct_rd_en;
   nyl_ct_addr_t               ingest_ct_rd_addr;
   nyl_ct_entry_t              ct_ingest_rd_data;
@@ -164,6 +165,7 @@ module nyl_top
     .jobq_ct_wr_valid             (jobq_ct_wr_valid),
     .jobq_ct_wr_addr              (jobq_ct_wr_addr),
     .jobq_ct_wr_data              (jobq_ct_wr_data),
+    .ct_jobq_clear_busy           (ct_jobq_clear_busy),
     .out_jobq_cpl_valid           (out_jobq_cpl_valid),
     .out_jobq_cpl                 (out_jobq_cpl),
     .out_jobq_cpl_slot            (out_jobq_cpl_slot),
@@ -173,19 +175,20 @@ module nyl_top
   );
 
   nyl_code_table u_code_table (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .jobq_ct_wr_valid (jobq_ct_wr_valid),
-    .jobq_ct_wr_addr  (jobq_ct_wr_addr),
-    .jobq_ct_wr_data  (jobq_ct_wr_data),
-    .core_ct_rd_en    (core_ct_rd_en),
-    .core_ct_rd_addr  (core_ct_rd_addr),
-    .ct_core_rd_data  (ct_core_rd_data),
-    .ct_core_rd_perr  (ct_core_rd_perr),
-    .ingest_ct_rd_en  (ingest_ct_rd_en),
-    .ingest_ct_rd_addr(ingest_ct_rd_addr),
-    .ct_ingest_rd_data(ct_ingest_rd_data),
-    .ct_ingest_rd_perr(ct_ingest_rd_perr)
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .jobq_ct_wr_valid  (jobq_ct_wr_valid),
+    .jobq_ct_wr_addr   (jobq_ct_wr_addr),
+    .jobq_ct_wr_data   (jobq_ct_wr_data),
+    .core_ct_rd_en     (core_ct_rd_en),
+    .core_ct_rd_addr   (core_ct_rd_addr),
+    .ct_core_rd_data   (ct_core_rd_data),
+    .ct_core_rd_perr   (ct_core_rd_perr),
+    .ingest_ct_rd_en   (ingest_ct_rd_en),
+    .ingest_ct_rd_addr (ingest_ct_rd_addr),
+    .ct_ingest_rd_data (ct_ingest_rd_data),
+    .ct_ingest_rd_perr (ct_ingest_rd_perr),
+    .ct_jobq_clear_busy(ct_jobq_clear_busy)
   );
 
   // ===========================================================================

@@ -50,6 +50,10 @@ module nyl_tb_cover
 
   logic ct_wr_valid;
   nyl_ct_addr_t ct_wr_addr;
+  logic ct_clear_busy;
+  logic core_ct_rd_en;
+  nyl_ct_entry_t core_ct_rd_data;
+  logic core_ct_rd_perr;
   logic core_busy;
   nyl_job_desc_t core_job;
 
@@ -100,6 +104,10 @@ module nyl_tb_cover
 
   assign ct_wr_valid = nyl_tb.dut.jobq_ct_wr_valid;
   assign ct_wr_addr = nyl_tb.dut.jobq_ct_wr_addr;
+  assign ct_clear_busy = nyl_tb.dut.ct_jobq_clear_busy;
+  assign core_ct_rd_en = nyl_tb.dut.core_ct_rd_en;
+  assign core_ct_rd_data = nyl_tb.dut.ct_core_rd_data;
+  assign core_ct_rd_perr = nyl_tb.dut.ct_core_rd_perr;
   assign core_busy = nyl_tb.dut.u_core.sched_core_busy;
   assign core_job = nyl_tb.dut.u_core.sched_cnu_job;
 
@@ -434,6 +442,56 @@ module nyl_tb_cover
     if (rst_n && ct_wr_valid && core_busy && ct_wr_addr.code != core_job.code) begin
       code_write_cov.sample(ct_wr_addr.code);
     end
+  end
+
+  // ===========================================================================
+  // Code table clearing after reset
+  // ===========================================================================
+
+  // A transfer is checked in its first access cycle, the cycle before it
+  // completes
+  logic ct_clear_busy_q;
+  logic ct_clear_busy_qq;
+  logic table_request_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_clear_busy_q  <= 1'b1;
+      ct_clear_busy_qq <= 1'b1;
+    end else begin
+      ct_clear_busy_q  <= ct_clear_busy;
+      ct_clear_busy_qq <= ct_clear_busy_q;
+    end
+  end
+
+  assign table_request_done = apb_done && pwrite && (paddr == RegSubmit || paddr == RegCtData);
+
+  ct_clear_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  table_request_done && pslverr && ct_clear_busy_q);
+
+  ct_clear_last_cycle_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  table_request_done && ct_clear_busy_q && !ct_clear_busy);
+
+  ct_clear_first_free_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  table_request_done && !pslverr && !ct_clear_busy_q && ct_clear_busy_qq);
+
+  // A copy A entry with good parity and a shift of Z or more, which only a
+  // build with Z below 256 can hold
+  if (LANES < 256) begin : gen_shift
+    logic core_ct_rd_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) core_ct_rd_q <= 1'b0;
+      else core_ct_rd_q <= core_ct_rd_en;
+    end
+
+    copy_a_shift_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    core_ct_rd_q && !core_ct_rd_perr &&
+                    (ShiftW + 1)'(core_ct_rd_data.shift) >= (ShiftW + 1)'(LANES));
   end
 
   // ===========================================================================

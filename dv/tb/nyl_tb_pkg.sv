@@ -57,7 +57,8 @@ package nyl_tb_pkg;
   localparam int ErrAbortMiss = 9;
   localparam int ErrLateAbort = 10;
   localparam int ErrPopEmpty = 11;
-  localparam int NumErr = 12;
+  localparam int ErrCtClearing = 12;
+  localparam int NumErr = 13;
 
   // Queue and code limits
   localparam int JobDepth = 16;
@@ -77,8 +78,13 @@ package nyl_tb_pkg;
       "UNKNOWN_FRAME",
       "ABORT_MISS",
       "LATE_ABORT",
-      "POP_EMPTY"
+      "POP_EMPTY",
+      "CT_CLEARING"
   };
+
+  // Code table clearing after reset, one entry of every slot a cycle
+  localparam int QueueCtClearing = 18;
+  localparam int CtClearCycles = 3200;
 
   function automatic bit [11:0] reg_code_cfg(int slot);
     return RegCodeBase + 12'(32 * slot);
@@ -1130,6 +1136,8 @@ package nyl_tb_pkg;
     bit [31:0] staged[4];
     // First access cycle of the last ABORT write
     longint unsigned abort_cycle;
+    // Clock edges since rst_n last rose, held past the table clearing
+    int reset_edges;
 
     function new(virtual nyl_ctrl_if ctrl_handle, virtual nyl_apb_if apb_handle,
                  virtual nyl_axis_if in_handle, virtual nyl_axis_if out_handle,
@@ -1165,6 +1173,7 @@ package nyl_tb_pkg;
         source.run();
         sink.run();
         board.run();
+        count_reset_edges();
 `ifndef NYL_NETLIST
         probe.run();
 `endif
@@ -1186,6 +1195,30 @@ package nyl_tb_pkg;
       repeat (cycles) @(posedge ctrl.clk);
       #0.9;
       ctrl.rst_n <= 1'b1;
+    endtask
+
+    task count_reset_edges();
+      forever begin
+        @(posedge ctrl.clk);
+        if (ctrl.rst_n !== 1'b1) reset_edges = 0;
+        else if (reset_edges <= CtClearCycles + 2) reset_edges++;
+      end
+    endtask
+
+    // Poll QUEUE_STATUS until the code table clearing after the last reset
+    // is over. Returns at once when the reset is older than the clearing.
+    task wait_table_clear();
+      bit [31:0] data;
+      longint unsigned start;
+      start = cycle;
+      while (reset_edges <= CtClearCycles + 1) begin
+        read(RegQueueStatus, data);
+        if (!data[QueueCtClearing]) break;
+        if (cycle - start > CtClearCycles + 16) begin
+          fail("code table clearing still shown after its cycles");
+          break;
+        end
+      end
     endtask
 
     // Forget everything the block forgets in a reset
@@ -1376,6 +1409,7 @@ package nyl_tb_pkg;
     endfunction
 
     task load_code(int slot, nyl_code code);
+      wait_table_clear();
       write(reg_code_cfg(slot), header_word(code, 1'b0));
       for (int word = 0; word < 4; word++) write(reg_code_deg(slot, word), degree_word(code, word));
       write(RegCtAddr, {14'b0, 2'(slot), 16'b0});
@@ -1481,6 +1515,7 @@ package nyl_tb_pkg;
     task submit(nyl_job job, int tag = -1);
       bit slverr;
       job.cfg.tag = (tag >= 0) ? tag : alloc_tag();
+      wait_table_clear();
       stage(job);
       apb.write(RegSubmit, {24'($urandom), 8'(job.cfg.tag)}, slverr);
       if (slverr) begin
@@ -1495,6 +1530,7 @@ package nyl_tb_pkg;
     task submit_refused(nyl_job job, int tag, int err_bit);
       bit slverr;
       job.cfg.tag = tag;
+      wait_table_clear();
       stage(job);
       apb.write(RegSubmit, {24'b0, 8'(tag)}, slverr);
       if (!slverr)
@@ -1613,6 +1649,7 @@ package nyl_tb_pkg;
            ));
       board.polling = 1'b1;
       set_irq_enable(2'b11);
+      wait_table_clear();
     endtask
 
     task end_test();
@@ -1660,6 +1697,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_release.svh"
   `include "nyl_tb_tests_meet.svh"
   `include "nyl_tb_tests_boundary.svh"
+  `include "nyl_tb_tests_init.svh"
 
   // Every test is called from a class task of its own. Verilator inlines
   // package tasks into their caller, and one call site for every test made
@@ -1720,6 +1758,9 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(code_payload,   test_code_payload(env))
   `NYL_TEST_RUNNER(abort_boundary, test_abort_boundary(env))
   `NYL_TEST_RUNNER(abort_held,     test_abort_held(env))
+  `NYL_TEST_RUNNER(table_clear,    test_table_clear(env))
+  `NYL_TEST_RUNNER(clear_timing,   test_clear_timing(env))
+  `NYL_TEST_RUNNER(copy_a_shift,   test_copy_a_shift(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1799,6 +1840,9 @@ package nyl_tb_pkg;
       "code_payload":   nyl_run_code_payload::run(env);
       "abort_boundary": nyl_run_abort_boundary::run(env);
       "abort_held":     nyl_run_abort_held::run(env);
+      "table_clear":    nyl_run_table_clear::run(env);
+      "clear_timing":   nyl_run_clear_timing::run(env);
+      "copy_a_shift":   nyl_run_copy_a_shift::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

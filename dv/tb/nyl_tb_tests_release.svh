@@ -927,7 +927,7 @@ task automatic test_reset_apb(nyl_env env);
     if (slverr) fail($sformatf("%s: refused", where));
     check_ready_edge(watch, where);
     env.expect_read(RegJobLlr0, '1, value, {where, ", JOB_LLR0"});
-    env.expect_read(RegQueueStatus, '1, 32'h0002_0000, {where, ", QUEUE_STATUS"});
+    env.expect_read(RegQueueStatus, '1, 32'h0006_0000, {where, ", QUEUE_STATUS"});
   end
 
   // Reset asserted in the first and in the second access cycle of a write and
@@ -968,9 +968,10 @@ task automatic test_reset_apb(nyl_env env);
     watch.running = 1'b0;
     check_ready_edge(watch, where);
     if (submit) begin
-      // The reset emptied the queue and cleared the code slot and staged fields
+      // The reset emptied the queue and cleared the code slot and staged
+      // fields, and the submit meets the code table clearing
       if (!slverr) fail($sformatf("%s: accepted after reset", where));
-      env.expect_err[ErrSubmitCode] = 1'b1;
+      env.expect_err[ErrCtClearing] = 1'b1;
       env.check_queue_status(0, 0, where);
       env.check_errors(where);
     end else begin
