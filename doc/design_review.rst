@@ -294,18 +294,27 @@ directed top-level test. No case is open.
        Random data with good parity and an in-range column decodes another
        code, and the two copies can differ.
      - medium
-     - The walk checks the column and the shift of every copy B entry and
-       the scheduler the column of every copy A entry. A bad entry is handled
-       as a parity error of that copy: the job ends PARITY_ERROR with the
-       copy's memory code, the entry's bank word is never accessed, and the
-       scheduler turns the rest of the layer into void operations. An
-       in-range random entry still decodes wrongly, and its pass flag rests
-       on the zero syndrome and the CRC, as the specification now states.
-     - ``table_entries`` (column at ``cols``, column 255, shift at Z in the
+     - The walk checks the column and the shift of every copy B entry, and
+       the scheduler the column and the shift of every copy A entry against
+       Z. A bad entry is handled as a parity error of that copy. The job
+       ends PARITY_ERROR with the copy's memory code, the entry's bank word
+       is never accessed, and the scheduler turns the rest of the layer
+       into void operations. After reset the code table clears both copies
+       to column 255 and shift 255 in 3,200 cycles, and ``SUBMIT`` and
+       ``CT_DATA`` writes are refused with ``CT_CLEARING`` until it ends,
+       so an entry that firmware has not written since reset always fails
+       the walk.
+     - ``table_clear`` (an unwritten entry from the power-up contents and
+       after a reset that left a good copy of it, default and reduced
+       builds); ``clear_timing`` (accesses held through reset and decided
+       in the last cycle of the clearing and the cycle after it);
+       ``copy_a_shift`` (a copy A shift raised by Z with its parity kept);
+       ``table_entries`` (column at ``cols``, column 255, shift at Z in the
        reduced build, a copy A column made out of range by a two-bit flip,
        an unwritten entry in each of three slots, good jobs after each);
        scheduler unit test (a column outside the code in random tables);
-       ``a_column_in_code`` of the scheduler checker on every run
+       ``a_column_in_code`` of the scheduler checker and the clearing
+       assertions of the code table and job queue checkers on every run
    * - 22
      - Frame matching said the beats of a started frame are always accepted,
        which conflicts with ``s_axis_tready`` low during ``Hold``.

@@ -76,9 +76,9 @@ reset of the whole block.
 Reset empties the job queue and the completion queue, frees both posterior
 banks, clears every sticky error bit, the interrupt enables, the performance
 counters, the staged job descriptor, ``CT_ADDR``, the tag fences and the
-valid bit of every code slot. The contents of the code table memories are not reset, so firmware
-must reload a code and set its valid bit before it submits a job. Jobs that
-were outstanding when reset was asserted never complete.
+valid bit of every code slot. Firmware must therefore reload a code and set
+its valid bit before it submits a job. Jobs that were outstanding when reset
+was asserted never complete.
 
 While the logic is in reset, and until its synchronized reset is released:
 
@@ -90,6 +90,47 @@ While the logic is in reset, and until its synchronized reset is released:
 
 A frame that was partly sent when reset was asserted must be sent again from
 its first beat by the channel controller.
+
+3.1 Code table clearing
+-----------------------
+
+After reset the block writes every entry of both code table copies, one
+entry a cycle, with column 255 and shift 255. No code has a column 255, so a
+job that reads an entry that firmware has not written since reset ends
+PARITY_ERROR (section 4.6). The cycles are counted from the first cycle out
+of reset, which begins on the second rising edge of ``clk`` after ``rst_n``
+rises. The clearing takes the 3,200 cycles from cycle 1 to cycle 3,200 (four
+slots of 800 entries), and ``QUEUE_STATUS.CT_CLEARING`` is set in exactly
+those cycles.
+
+A read returns ``QUEUE_STATUS`` as it stood in its setup cycle, and a write
+is checked in its first access cycle (section 4). The writes whose first
+access cycle falls in the clearing are affected as given in the table below.
+
+==============================  ================================================
+Access                          Outcome while the table clears
+==============================  ================================================
+Write to ``CT_DATA``            Refused with ``pslverr``, ``CT_CLEARING`` set,
+                                ``CT_ADDR`` not incremented
+Write to ``SUBMIT``             Refused with ``pslverr``, ``CT_CLEARING`` set,
+                                no job queued
+Every other read and write      Completes as at any other time
+==============================  ================================================
+
+Writes to ``CT_ADDR``, ``CODE_CFG``, ``CODE_DEG`` and the staged job
+registers therefore take effect during the clearing, so firmware may set up
+its code headers and stage a job while it waits. The first ``CT_DATA`` or
+``SUBMIT`` write that is accepted after reset has its first access cycle in
+cycle 3,201 or later. Firmware is expected to poll ``CT_CLEARING`` after
+reset, about 8.3 us at 384 MHz, before it loads a code table.
+
+The two writes are refused rather than held with wait states. A transfer
+held for up to 3,200 cycles would stall the APB bridge of the controller,
+and every peripheral behind it, for the whole clearing, and the firmware of
+an SSD controller already waits for a ready bit of each block after reset
+and handles a refused write through ``pslverr`` and ``ERR_STATUS``, as it
+does for the other submit refusals. Every transfer keeps its single wait
+state.
 
 4. Register map
 ===============
@@ -212,6 +253,7 @@ first condition in table order is set.
 =====================================================  ==========================
 Condition                                              Sticky bit
 =====================================================  ==========================
+The code table is being cleared (section 3.1)          ``CT_CLEARING``
 16 jobs are outstanding                                ``SUBMIT_FULL``
 The tag belongs to an outstanding job                  ``SUBMIT_TAG``
 The code slot is not valid                             ``SUBMIT_CODE``
@@ -223,9 +265,17 @@ The tag is fenced (section 6.3)                        ``SUBMIT_FENCED``
 A job is outstanding from its accepted submit until its completion record is
 pushed into the completion queue.
 
-``QUEUE_STATUS`` holds the number of outstanding jobs in bits 4:0, the number
-of completion records waiting in bits 12:8, job queue full in bit 16 and
-completion queue empty in bit 17.
+The fields of ``QUEUE_STATUS`` are given in the table below.
+
+=======  ===============  ===========================================================
+Bits     Field            Meaning
+=======  ===============  ===========================================================
+4:0      ``jobs``         Outstanding jobs
+12:8     ``cpls``         Completion records waiting
+16       ``JOB_FULL``     16 jobs are outstanding
+17       ``CPL_EMPTY``    The completion queue is empty
+18       ``CT_CLEARING``  The code table is being cleared after reset (section 3.1)
+=======  ===============  ===========================================================
 
 4.3 Completion queue
 --------------------
@@ -299,6 +349,8 @@ Bit   Name                 Set when
 9     ``ABORT_MISS``       An abort named no outstanding job
 10    ``LATE_ABORT``       The completion of a job aborted too late was pushed
 11    ``POP_EMPTY``        A pop found the completion queue empty
+12    ``CT_CLEARING``      A ``CT_DATA`` or ``SUBMIT`` write met the code table
+                           clearing after reset (section 3.1)
 ====  ===================  ========================================================
 
 ``LATE_ABORT`` is set in the cycle the completion record of a job aborted too
@@ -337,16 +389,18 @@ parity columns.
 17:16. A write to ``CT_DATA`` writes the entry at ``CT_ADDR`` into both
 copies of the code table and then increments the entry index.
 
-A write to ``CT_DATA`` or ``CODE_DEG`` is accepted only while the slot's
-valid bit is clear (otherwise ``CODE_LOCKED``), and a ``CT_DATA`` write with
-an entry index of 800 or more is refused with ``CODE_HEADER``. A write to
+A write to ``CT_DATA`` is refused with ``CT_CLEARING`` while the code table
+is being cleared after reset (section 3.1). Otherwise a write to ``CT_DATA``
+or ``CODE_DEG`` is accepted only while the slot's valid bit is clear
+(otherwise ``CODE_LOCKED``), and a ``CT_DATA`` write with an entry index of
+800 or more is refused with ``CODE_HEADER``. A write to
 ``CODE_CFG`` is refused while any outstanding job uses the slot, whatever the
 data. A write to ``CODE_CFG`` that sets the valid bit is refused when ``rows``
 or ``cols`` is out of range, which includes every header with (cols - rows) x Z
 of 32 or less, or when any of the first ``rows`` degrees is out of range. These
 range checks do not apply to a write that clears the valid bit. Each refusal
-completes with ``pslverr``, sets ``CODE_LOCKED`` or ``CODE_HEADER`` and
-changes nothing. Writes to a slot that no outstanding job
+completes with ``pslverr``, sets ``CT_CLEARING``, ``CODE_LOCKED`` or
+``CODE_HEADER`` and changes nothing. Writes to a slot that no outstanding job
 uses take effect while other codes decode, and never disturb them.
 
 Firmware must write every entry of a code before it sets the valid bit. Each
@@ -355,12 +409,9 @@ or whose shift is not below Z ends the job with PARITY_ERROR, and the memory
 field names the code table copy that was read: copy B when the initial
 syndrome is computed, copy A while the job decodes. No posterior word is read
 or written for that entry, and the next job starts normally. An entry that
-was never written holds random data, which can differ between the two
-copies. It ends the job in the same way when its parity or its column is
-wrong, or its shift in copy B. Otherwise the job decodes a code other than
-the intended one, and a shift of Z or more in copy A alone is taken modulo
-Z. The pass flag still needs a zero syndrome and a matching CRC, so such a
-job can end SUCCESS only if the CRC-32 accepts a wrong payload.
+has not been written since reset holds the value of the clearing (section
+3.1), whose column is past every code, so the walk ends the job with
+PARITY_ERROR and memory code 6 (copy B) before the job is decoded.
 
 A block row may hold more than one nonzero in the same block column. The
 check equations of that row then hold the modulo-2 sum of those circulants,
@@ -598,6 +649,8 @@ Requests                                                    Outcome
 ==========================================================  =========================================================
 Submit while 16 jobs are outstanding                        Refused, ``SUBMIT_FULL``
 Submit of a tag that is outstanding                         Refused, ``SUBMIT_TAG``
+Submit or ``CT_DATA`` write in the last clearing cycle      Refused, ``CT_CLEARING`` (section 3.1)
+Submit or ``CT_DATA`` write in the cycle after it           Not affected by the clearing
 Submit in the cycle a job with the same tag completes       The completion is seen first, so the submit is accepted
 Submit in the cycle the queue stops being full              The completion is seen first, so the submit is accepted
 Code write to a slot used by an outstanding job             Refused, ``CODE_LOCKED``, nothing changes
@@ -634,9 +687,8 @@ initial syndrome is being computed, which is the job whose frame has just
 ended, not the job whose frame is loading. One in copy A, the sign memory, the magnitude memory, the Q FIFO or
 the posterior bank held by the core fails the job being decoded, which stops
 at the next layer boundary. One in the bank being streamed closes the frame
-early. A code table entry whose column is out of range, or in copy B whose
-shift is out of range (section 4.6), is treated as a parity error of the
-copy that read it. No parity error is raised on a word that was not written
+early. A code table entry whose column or shift is out of range (section 4.6) is
+treated as a parity error of the copy that read it. No parity error is raised on a word that was not written
 for its current use. While a job decodes, no posterior, sign or magnitude
 word is written with a value computed from a word that failed parity. A layer
 visit whose read pass sees a parity error, in any of these memories or in

@@ -36,7 +36,7 @@ Module              Kind    Contents
 ``nyl_term``        unit    Check counts, convergence, limit, stall, verdicts
 ``nyl_out``         unit    Output stream, CRC-32, completion records, bank release
 ``nyl_banks``       helper  Two posterior banks, port routing, bank states
-``nyl_code_table``  helper  Two code table copies with one shared write port
+``nyl_code_table``  helper  Two code table copies with one shared write port, clearing
 ``nyl_ram_1r1w``    helper  1R1W memory with parity per granule
 ``nyl_ram_1p``      helper  One-port memory with parity per granule
 ``nyl_popcount``    helper  Pipelined population count, three cycles
@@ -114,6 +114,18 @@ is never seen by a read. A slot is written only while its valid bit is clear,
 and it is read only by a job submitted after a ``CODE_CFG`` write has set the
 valid bit, which takes at least two more APB transfers.
 
+``nyl_code_table`` clears both copies after reset. A counter walks the 3,200
+word addresses, one a cycle from the first cycle out of reset, and drives the
+shared write port with column 255 and shift 255. The clearing request is
+muxed ahead of the write register of each copy, so the tiles see no new path,
+and the last word lands in cycle 3,201. ``ct_jobq_clear_busy`` is the
+counter's busy flop, high from reset to cycle 3,200. ``nyl_jobq`` refuses
+``CT_DATA`` and ``SUBMIT`` writes while it is high, so no request of
+``nyl_jobq`` meets the clearing on the write port. A ``CT_DATA`` write
+accepted in cycle 3,201 reaches ``nyl_code_table`` in cycle 3,202, after the
+last cleared word. The bound checker asserts one word a cycle, the end by
+cycle 3,200 and no write request of ``nyl_jobq`` during the clearing.
+
 The frozen bit of the posterior lane, the applied bit of the sign lane and
 the applied and frozen bits of the Q FIFO lane are stored only in builds with
 early decision. The Q FIFO word also holds the entry fields of its operation
@@ -135,8 +147,8 @@ use. ``nyl_ingest`` writes every posterior word of a codeword before any
 read. The core ignores the sign and magnitude memories in the first
 iteration, when every layer is unvisited, and does not check their parity
 then. Code table entries past a code's degree sum are never read. An entry
-inside the sum that was never written is read, and its random parity or
-range is caught as described in sections 3.4 and 4.2.
+inside the sum that firmware has not written since reset holds the cleared
+value, whose column fails the range checks of sections 3.4 and 4.2.
 
 3. Top-level flow
 =================
@@ -202,6 +214,7 @@ Signal                             Type                                      Mea
 ``jobq_ct_wr_valid``               logic                                     Code table write, both copies
 ``jobq_ct_wr_addr``                ``nyl_ct_addr_t``
 ``jobq_ct_wr_data``                ``nyl_ct_entry_t``
+``ct_jobq_clear_busy``             logic                                     Code table clearing after reset
 ``ingest_ct_rd_en``, ``_addr``     logic, ``nyl_ct_addr_t``                  Copy B read
 ``ct_ingest_rd_data``, ``_perr``   ``nyl_ct_entry_t``, logic
 ``core_ct_rd_en``, ``_addr``       logic, ``nyl_ct_addr_t``                  Copy A read
@@ -393,13 +406,12 @@ adds to a count, and its retire finds every count at zero, since retires come
 in issue order and nothing issues after it. A cycle in which the next
 operation is held only by the scoreboard counts as a stall.
 
-Each entry read from copy A is checked against the code's column count. An
-entry with a parity error or a column not below ``cols`` is reported to
-``nyl_term`` as a copy A parity error and becomes a ``void_op``. The shift is
-not checked here, because ``nyl_sched`` has no lane count and a shift of Z or
-more is taken modulo Z by ``nyl_shift``, which neither hangs nor addresses
-outside the bank. Copy B, which the initial syndrome walk reads first, checks
-the shift as well (section 3.4).
+Each entry read from copy A is checked against the code's column count and
+against Z, which ``nyl_sched`` takes as its ``Lanes`` parameter. An entry
+with a parity error, a column not below ``cols`` or a shift of Z or more is
+reported to ``nyl_term`` as a copy A parity error and becomes a
+``void_op``. The walk applies the same checks to copy B (section 3.4). With
+Z = 256 every 8-bit shift is below Z, and the shift check is constant.
 
 Iterations are numbered from 1 in ``nyl_op_t.iteration``. ``fresh`` is set
 on operations of the first iteration, when every layer is unvisited. ``void_op`` marks an operation issued only to complete a layer,

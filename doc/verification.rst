@@ -54,6 +54,7 @@ File                            Contents
 ``nyl_tb_tests_table.svh``      Bad and unwritten code table entries, rows that repeat a
                                 column
 ``nyl_tb_tests_meet.svh``       Requests that meet on a sticky bit or a tag fence
+``nyl_tb_tests_init.svh``       Code table clearing after reset, copy A shift range
 ``nyl_tb.f``                    File list of the testbench and the model
 ``nyl_tb.vlt``                  Lint waivers for testbench and model sources
 ==============================  ===============================================================
@@ -491,12 +492,13 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        Then a copy A entry is given a column outside the code by flipping
        its top column bit and a shift bit, which keeps its parity, and the
        job must complete PARITY_ERROR with the copy A code. Last, one entry
-       of each of slots 1 to 3 is left unwritten since reset. Its random
-       contents decide the outcome, so the poller is stopped and the test
-       takes the record itself: PARITY_ERROR must name a code table copy,
-       and SUCCESS, CRC_FAIL, LIMIT and STALL must stream a full frame whose
-       pass flag is set only for SUCCESS, with a matching CRC. The code is
-       written again and two good jobs must decode after every case.
+       of each of slots 1 to 3 is left unwritten since reset. The poller is
+       stopped and the test takes the record itself. PARITY_ERROR must name
+       a code table copy, and SUCCESS, CRC_FAIL, LIMIT and STALL must stream
+       a full frame whose pass flag is set only for SUCCESS, with a matching
+       CRC. With the clearing after reset these jobs end PARITY_ERROR on
+       copy B, which ``table_clear`` requires. The code is written again
+       and two good jobs must decode after every case.
      - Interface specification, section 4.6; design review case 21
      - default, minimal, reduced
    * - ``abort_offered``
@@ -741,6 +743,46 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        ``pslverr``.
      - Interface specification, sections 4.4, 4.5 and 6.4
      - default, minimal, reduced
+
+   * - ``table_clear``
+     - From the power-up contents of the memories (random in simulation),
+       one entry of a code is left unwritten in each of the four slots, with
+       the header and the other entries written, and each job must end
+       PARITY_ERROR with the copy B code and no frame. Then in three rounds
+       the whole code is loaded and decoded, the block is reset, and the
+       code is loaded again without its first, its last or a random entry,
+       so the table held a good copy of the missing entry before reset. The
+       job must again end PARITY_ERROR on copy B, never SUCCESS, and good
+       jobs must decode after each round.
+     - Interface specification, sections 3.1 and 4.6; design review case 21
+     - default, reduced
+   * - ``clear_timing``
+     - A read of ``QUEUE_STATUS``, a ``SUBMIT`` and a ``CT_DATA`` write are
+       each held through reset, so that the first cycle out of reset is
+       their setup cycle. The read must show ``CT_CLEARING`` and the writes
+       must be refused with ``CT_CLEARING`` alone. While the table clears,
+       ``JOB_LLR0``, ``CT_ADDR``, ``CODE_DEG``, ``CODE_CFG``, ``PERF_CTRL``
+       and ``ID`` must work, and a refused ``CT_DATA`` write must leave
+       ``CT_ADDR`` unchanged. After one reset each, the three accesses are
+       placed so that they are decided in cycle 3,200 and in cycle 3,201.
+       In cycle 3,200 the read shows ``CT_CLEARING`` and both writes are
+       refused. In cycle 3,201 the read shows it clear, the ``CT_DATA``
+       write steps ``CT_ADDR``, and the submit is accepted on a code whose
+       header was written during the clearing, so its job must end
+       PARITY_ERROR on copy B. The completion poller is parked around each
+       placed access.
+     - Interface specification, sections 3.1, 4.2 and 6.5
+     - minimal, reduced
+   * - ``copy_a_shift``
+     - In three rounds a copy A entry of the loaded code gets Z added to its
+       shift through the fault hooks, with its parity bit flipped as well,
+       so that only the scheduler's range check can catch it. Copy B keeps
+       the good entry. A job that needs decoding must end PARITY_ERROR with
+       the copy A code and no frame, and good jobs must decode after the
+       code is written again. The test fails in a build with Z = 256, where
+       no 8-bit shift reaches Z.
+     - Interface specification, section 4.6; design review case 21
+     - reduced
 
 3.1 Fault hooks
 ---------------
@@ -1143,6 +1185,14 @@ Cover point                Bins                                                 
 ``saturated_load_c``       A posterior loaded at +127 or -127                    Bank write of ``nyl_ingest``
 ``saturated_decode_c``     A posterior written back at +127 or -127 on a job     Bank write of the core
                            whose LLR table holds +127 or -128
+``ct_clear_refused_c``     A ``SUBMIT`` or ``CT_DATA`` write refused during      Transfer completion, judged by
+                           the code table clearing                               ``ct_jobq_clear_busy`` in its first access cycle
+``ct_clear_last_cycle_c``  A ``SUBMIT`` or ``CT_DATA`` write decided in the      Transfer completion
+                           last cycle of the clearing
+``ct_clear_first_free_c``  A ``SUBMIT`` or ``CT_DATA`` write accepted in the     Transfer completion
+                           first cycle after the clearing
+``copy_a_shift_c``         A copy A entry with good parity and a shift of Z or   Copy A read data of the scheduler (builds with Z
+                           more                                                  below 256)
 ``freeze_c``,              A bit frozen, a frozen bit released, and a released   Bank writes of the core, against a copy of the
 ``release_c``,             bit frozen again in the same codeword                 frozen bits of the codeword (early-decision
 ``refreeze_c``                                                                   builds)

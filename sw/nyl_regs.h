@@ -22,6 +22,7 @@
 #define NYL_MIN_DEGREE             4u
 #define NYL_MAX_EDGES              800u
 #define NYL_NUM_CODES              4u
+#define NYL_CT_CLEAR_CYCLES        3200u
 #define NYL_QUEUE_DEPTH            16u
 #define NYL_CPL_DEPTH              16u
 #define NYL_NUM_LLR                8u
@@ -115,6 +116,7 @@
 #define NYL_QUEUE_STATUS_CPLS_MASK        0x00001F00u
 #define NYL_QUEUE_STATUS_JOB_FULL         0x00010000u
 #define NYL_QUEUE_STATUS_CPL_EMPTY        0x00020000u
+#define NYL_QUEUE_STATUS_CT_CLEARING      0x00040000u
 
 /* ============================================================================
  * Abort and tag release
@@ -166,7 +168,8 @@
 #define NYL_ERR_ABORT_MISS                0x00000200u
 #define NYL_ERR_LATE_ABORT                0x00000400u
 #define NYL_ERR_POP_EMPTY                 0x00000800u
-#define NYL_ERR_ALL                       0x00000FFFu
+#define NYL_ERR_CT_CLEARING               0x00001000u
+#define NYL_ERR_ALL                       0x00001FFFu
 
 /* ============================================================================
  * Code slots and code table window

@@ -27,6 +27,7 @@ module nyl_jobq_formal
     input logic [     SlotW-1:0] out_jobq_cpl_slot,
     input logic                  out_jobq_cpl_late_abort,
     input nyl_perf_t             core_jobq_perf,
+    input logic                  ct_jobq_clear_busy,
     input logic [      TagW-1:0] tag
 );
 
@@ -93,6 +94,7 @@ module nyl_jobq_formal
       .jobq_ct_wr_valid             (),
       .jobq_ct_wr_addr              (),
       .jobq_ct_wr_data              (),
+      .ct_jobq_clear_busy           (ct_jobq_clear_busy),
       .out_jobq_cpl_valid           (out_jobq_cpl_valid),
       .out_jobq_cpl                 (out_jobq_cpl),
       .out_jobq_cpl_slot            (out_jobq_cpl_slot),

@@ -760,8 +760,8 @@ task automatic cut_case(nyl_env env, nyl_cut_phase_e phase, bit keep, nyl_cut_ac
         env.write(RegJobCfg, '0);
       end
       CutSubmit: begin
-        if (!result.slverr) fail($sformatf("%s: submit accepted with no valid code", where));
-        env.expect_err[ErrSubmitCode] = 1'b1;
+        if (!result.slverr) fail($sformatf("%s: submit accepted while the table clears", where));
+        env.expect_err[ErrCtClearing] = 1'b1;
       end
       default: begin
         if (result.slverr || result.rdata != '0)

@@ -49,7 +49,8 @@ completion record per job in an in-order completion queue.
   iteration limit, stall detection and CRC-32 check. The pass flag is set
   only when the syndrome is zero and the CRC matches.
 - Parity on every memory word, with the failing memory in the completion
-  record. Memories sit behind wrappers that map them to the ASAP7 register
+  record. The code table is cleared after reset, so an entry that firmware
+  never wrote ends its job with a table error. Memories sit behind wrappers that map them to the ASAP7 register
   file and SRAM macros, and simulation runs the same macro tiles.
 
 ## Status
@@ -171,7 +172,6 @@ fails, or a weakness found in review, with its reason.
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
 | Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
-| Unwritten code table entries can decode wrongly | An entry that firmware never wrote holds random data. Bad parity or a column or shift out of range ends the job PARITY_ERROR, but an in-range entry with good parity decodes another code, and only the zero syndrome and the CRC guard its pass flag. The scheduler checks the column but not the shift of copy A, because it has no lane count, so a copy A shift of Z or more that copy B does not share is taken modulo Z. |
 | Writes after a parity error while decoding | A layer visit whose read pass sees a parity error in the posterior, sign or magnitude memory, or in code table copy A, retires its slots but writes no posterior lane, sign word or magnitude record, and a slot whose Q FIFO word fails parity writes nothing, so no core memory is written with a value computed from a word that failed parity. The check bits and flip flag of the poisoned visit are still computed from the bad word and reported, but a pending parity error takes priority, so the job can only end PARITY_ERROR. After a Q FIFO error the other slots of that layer and its magnitude record are still written, so the memories of the failed job no longer agree with one another. The job sends no frame, and the bank is loaded afresh for the next codeword. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
