@@ -107,29 +107,30 @@ A read returns ``QUEUE_STATUS`` as it stood in its setup cycle, and a write
 is checked in its first access cycle (section 4). The writes whose first
 access cycle falls in the clearing are affected as given in the table below.
 
-==============================  ================================================
+==============================  ====================================================
 Access                          Outcome while the table clears
-==============================  ================================================
-Write to ``CT_DATA``            Refused with ``pslverr``, ``CT_CLEARING`` set,
-                                ``CT_ADDR`` not incremented
-Write to ``SUBMIT``             Refused with ``pslverr``, ``CT_CLEARING`` set,
-                                no job queued
+==============================  ====================================================
+Write to ``CT_DATA``            Refused with ``pslverr``, sets
+                                ``ERR_STATUS.CT_CLEARING``, ``CT_ADDR`` unchanged
+Write to ``SUBMIT``             Refused with ``pslverr``, sets
+                                ``ERR_STATUS.CT_CLEARING``, no job queued
 Every other read and write      Completes as at any other time
-==============================  ================================================
+==============================  ====================================================
 
 Writes to ``CT_ADDR``, ``CODE_CFG``, ``CODE_DEG`` and the staged job
 registers therefore take effect during the clearing, so firmware may set up
 its code headers and stage a job while it waits. The first ``CT_DATA`` or
 ``SUBMIT`` write that is accepted after reset has its first access cycle in
-cycle 3,201 or later. Firmware is expected to poll ``CT_CLEARING`` after
-reset, about 8.3 us at 384 MHz, before it loads a code table.
+cycle 3,201 or later. Firmware is expected to poll
+``QUEUE_STATUS.CT_CLEARING`` after reset, for about 8.3 us at 384 MHz, before
+it loads a code table.
 
 The two writes are refused rather than held with wait states. A transfer
-held for up to 3,200 cycles would stall the APB bridge of the controller,
-and every peripheral behind it, for the whole clearing, and the firmware of
-an SSD controller already waits for a ready bit of each block after reset
-and handles a refused write through ``pslverr`` and ``ERR_STATUS``, as it
-does for the other submit refusals. Every transfer keeps its single wait
+held for up to 3,200 cycles would stall the APB bridge of the controller, and
+every peripheral behind it, for the whole clearing. The firmware of an SSD
+controller already waits for a ready bit of each block after reset, and it
+handles a refused write through ``pslverr`` and ``ERR_STATUS`` as it does for
+the other submit refusals. Every transfer therefore keeps its single wait
 state.
 
 4. Register map
@@ -270,8 +271,8 @@ The fields of ``QUEUE_STATUS`` are given in the table below.
 =======  ===============  ===========================================================
 Bits     Field            Meaning
 =======  ===============  ===========================================================
-4:0      ``jobs``         Outstanding jobs
-12:8     ``cpls``         Completion records waiting
+4:0      ``JOBS``         Outstanding jobs
+12:8     ``CPLS``         Completion records waiting
 16       ``JOB_FULL``     16 jobs are outstanding
 17       ``CPL_EMPTY``    The completion queue is empty
 18       ``CT_CLEARING``  The code table is being cleared after reset (section 3.1)
