@@ -79,12 +79,19 @@ address pins of the Q FIFO (45 tiles) and the read pins of the sign memory
 (Nylon-LDPC Microarchitecture, section 2), and each code table tile takes its
 own registered write enable and mask.
 
-``make synth`` passes on the sources with the scheduler's column counts. Four
+``make synth`` passes on the sources with the scheduler's column counts. Five
 later changes were not synthesized at full size: the poisoned layer visits
 of the check node unit, the reset job and token registers of ``nyl_ingest``,
-the payload check of the ``CODE_CFG`` write and the shared pin copy loop of
+the payload check of the ``CODE_CFG`` write, the shared pin copy loop of
 the one-read one-write memory wrapper (proven equivalent on the Q FIFO and
-sign memory at full size with Yosys). Its results are given in the table
+sign memory at full size with Yosys) and the removal of that wrapper's shared
+write enable, mask and row registers from its macro variant. Synthesis had
+already dropped those registers, because only the tile copies drive the
+macros. With Yosys the full-size check node unit keeps the same flops (every
+enable and address copy of the Q FIFO and the sign memory among them), the
+same cell counts and the same 129 tiles, and the macro variant is proven
+equivalent to the earlier one with the Q FIFO, sign memory, code table and
+posterior bank settings. Its results are given in the table
 below, with those of the last earlier full-size run, which was made before
 the code table write stage and the registered copies of the Q FIFO and sign
 memory pins.

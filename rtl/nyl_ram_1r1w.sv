@@ -88,17 +88,50 @@ module nyl_ram_1r1w #(
 
   // With WrStage the write lands one cycle after the request, in the array and
   // in every macro tile alike. The row and word are kept, so that two wrappers
-  // fed by the same request each drive their own tiles.
+  // fed by the same request each drive their own tiles. With WrEarly the enable
+  // and address come one cycle ahead of the mask and data.
   logic                                     mem_wr_en;
   logic    [RowAddrW-1:0]                   mem_wr_row;
   logic    [    Pack-1:0][Granules-1:0]     mem_wr_row_mask;
   stored_t                                  mem_wr_word;
 
   if (WrStage) begin : gen_wr_stage
-    logic                                   wr_en_q;
-    logic               [Pack-1:0][Granules-1:0] wr_row_mask_q;
-    (* keep *) logic    [RowAddrW-1:0]      wr_row_q;
-    (* keep *) stored_t                     wr_word_q;
+    (* keep *) logic    [RowAddrW-1:0] wr_row_q;
+    (* keep *) stored_t                wr_word_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_row_q  <= '0;
+        wr_word_q <= '0;
+      end else if (wr_en) begin
+        wr_row_q  <= wr_row;
+        wr_word_q <= wr_word;
+      end
+    end
+
+    assign mem_wr_row  = wr_row_q;
+    assign mem_wr_word = wr_word_q;
+  end else if (WrEarly) begin : gen_wr_early
+    logic unused_row_mask;
+    assign unused_row_mask = ^wr_row_mask;
+
+    assign mem_wr_row_mask = wr_mask;
+    assign mem_wr_word     = wr_word;
+  end else begin : gen_no_wr_stage
+    assign mem_wr_en       = wr_en;
+    assign mem_wr_row      = wr_row;
+    assign mem_wr_row_mask = wr_row_mask;
+    assign mem_wr_word     = wr_word;
+  end
+
+  // Array write controls
+  // Only the flop array registers one shared enable (and mask or row) here.
+  // The macro tiles register their own copies per tile or group instead, and
+  // the landed write is rebuilt from those copies (see below).
+  if (!UseMacro && WrStage) begin : gen_array_wr_stage
+    logic                          wr_en_q;
+    logic [Pack-1:0][Granules-1:0] wr_row_mask_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -112,24 +145,9 @@ module nyl_ram_1r1w #(
       end
     end
 
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wr_row_q  <= '0;
-        wr_word_q <= '0;
-      end else if (wr_en) begin
-        wr_row_q  <= wr_row;
-        wr_word_q <= wr_word;
-      end
-    end
-
     assign mem_wr_en       = wr_en_q;
-    assign mem_wr_row      = wr_row_q;
     assign mem_wr_row_mask = wr_row_mask_q;
-    assign mem_wr_word     = wr_word_q;
-  end else if (WrEarly) begin : gen_wr_early
-    // With WrEarly the enable and address come one cycle ahead of the mask and
-    // data, and the macro tiles take their own copies of them (see below)
+  end else if (!UseMacro && WrEarly) begin : gen_array_wr_early
     logic                wr_en_q;
     logic [RowAddrW-1:0] wr_row_q;
 
@@ -145,18 +163,8 @@ module nyl_ram_1r1w #(
       end
     end
 
-    logic unused_row_mask;
-    assign unused_row_mask = ^wr_row_mask;
-
-    assign mem_wr_en       = wr_en_q;
-    assign mem_wr_row      = wr_row_q;
-    assign mem_wr_row_mask = wr_mask;
-    assign mem_wr_word     = wr_word;
-  end else begin : gen_no_wr_stage
-    assign mem_wr_en       = wr_en;
-    assign mem_wr_row      = wr_row;
-    assign mem_wr_row_mask = wr_row_mask;
-    assign mem_wr_word     = wr_word;
+    assign mem_wr_en  = wr_en_q;
+    assign mem_wr_row = wr_row_q;
   end
 
   assign wr_row_word = {Pack{mem_wr_word}};
@@ -422,6 +430,32 @@ module nyl_ram_1r1w #(
       end
     end
 
+    // Landed write
+    // The flop array registers no shared write enable beside the tile copies,
+    // so the write that reaches the tiles is rebuilt from them for the row
+    // check. Every tile row holds the same mask.
+    if (WrStage) begin : gen_landed_stage
+      logic [RowTiles-1:0] tile_row_wen;
+
+      for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_row
+        assign tile_row_wen[row] = tile_wen[row][0];
+      end
+
+      assign mem_wr_en       = |tile_row_wen;
+      assign mem_wr_row_mask = tile_row_mask[0];
+    end else if (WrEarly) begin : gen_landed_early
+      always_comb begin
+        mem_wr_en  = 1'b0;
+        mem_wr_row = '0;
+        for (int unsigned row = 0; row < RowTiles; row++) begin
+          if (tile_wen[row][0]) begin
+            mem_wr_en  = 1'b1;
+            mem_wr_row = RowAddrW'(row * TileDepth + int'(tile_waddr[row][0]));
+          end
+        end
+      end
+    end
+
     // Tile read enables and addresses
     for (genvar row = 0; row < RowTiles; row++) begin : gen_tile_read
       for (genvar group = 0; group < ColGroups; group++) begin : gen_group
@@ -473,8 +507,8 @@ module nyl_ram_1r1w #(
     // the users take it
     assign rd_row_word = RowW'(tile_rdata[rd_tile_q]);
 
-    logic unused_flops;
-    assign unused_flops = ^{
+    logic unused_signals;
+    assign unused_signals = ^{
       mem[0], mem_wr_en, mem_wr_row, mem_wr_row_mask, pin_request, pin_en_q, pin_addr_q
     };
   end

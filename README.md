@@ -143,7 +143,7 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Full-size synthesis (default build): cells, area | 530,631 cells, 179,107.0 um2 (64,171.1 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 3,441 s of flow time, 62 min of wall time | | `make synth` |
-| Worst setup slack at the slow and fast corners, full size, on the sources before the four changes listed under known issues | +841.4 ps WC (`pwdata` to a job queue slot descriptor), +1,353.6 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
+| Worst setup slack at the slow and fast corners, full size, on the sources before the five changes listed under known issues | +841.4 ps WC (`pwdata` to a job queue slot descriptor), +1,353.6 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
 | `nyl_code_table` alone at full size, ports budgeted as for units: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
 | Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
 | Worst setup slack at the slow corner inside the block, full size | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
@@ -166,7 +166,7 @@ fails, or a weakness found in review, with its reason.
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete: `make pnr` fails | Five of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest` and `nyl_code_table`. Three have no routed result after two attempts each. `nyl_banks` was stopped by the kernel for want of memory both times, the second at 7.3 GB, 58 minutes into its first detailed routing pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired both times, and its second attempt ended the first detailed routing pass with 6,537 violations and was stopped by the kernel for want of memory at 8.4 GB in the second pass (4,940 violations at 30 %), so it likely needs a lower utilization than 45 %. `nyl_cnu` (Z = 16) stopped in hold repair in its first attempt, because its clock tree had 386 ps of skew at BC around the macros. Built without the macros as obstructions (220 ps to 327 ps at BC) and with its ports timed against 260 ps, the second attempt repaired hold and passed global routing, ended its first detailed routing pass with 5,915 violations, and was stopped at 10.3 GB in the second pass to keep the machine's memory for the other runs. The layouts ran on the sources before the last changes of the units (the reset registers of `nyl_ingest`, the poisoned layer visits of `nyl_cnu`, the shared pin copy loop of the memory wrapper). `doc/implementation.rst`, section 4, gives the sources of each run. |
-| Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before four changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write and the shared pin copy loop of the one-read one-write memory wrapper. The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. |
+| Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before five changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write, the shared pin copy loop of the one-read one-write memory wrapper and the removal of that wrapper's unused shared write registers from its macro variant. The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. The unused shared write registers were already dropped by synthesis, and without them the full-size check node unit keeps the same flops and cells in Yosys. |
 | Gate-level runs cover ten top-level tests | `make gls` runs 10 of the 34 reduced runs of the CI list on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. Of the other 24, 13 read the hand-over probes and 4 inject faults, so they cannot run on a netlist, and 7 that read neither (`apb_reset`, `bad_table`, `code_limits`, `limit_max`, `partial_walk`, `probe_tid`, `reset_apb`) are left out to keep the runs short. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
