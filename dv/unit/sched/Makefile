@@ -32,7 +32,7 @@ CORE_SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_core.sv \
                 $(HERE)/nyl_sched_tb_pkg.sv $(HERE)/nyl_sched_tb.sv
 
 VFLAGS := --binary --timing --assert -j 0 --top-module nyl_sched_tb \
-          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -I$(HERE)
 
 RUN_FLAGS := +verilator+rand+reset+2 +codes=$(CODES)
 
@@ -51,7 +51,7 @@ test: $(BUILD)/sched/Vnyl_sched_tb
 
 build: $(BUILD)/sched/Vnyl_sched_tb
 
-$(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES)
+$(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES) $(wildcard $(HERE)/*.svh)
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD)/sched $(SCHED_SOURCES)
 
@@ -68,7 +68,7 @@ test-core: $(BUILD)/core256/Vnyl_sched_tb $(BUILD)/core32/Vnyl_sched_tb
 	  done; \
 	done
 
-$(BUILD)/core%/Vnyl_sched_tb: $(CORE_SOURCES) $(wildcard $(RTL)/*.sv)
+$(BUILD)/core%/Vnyl_sched_tb: $(CORE_SOURCES) $(wildcard $(RTL)/*.sv $(HERE)/*.svh)
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD)/core$* -y $(RTL) +define+NYL_SCHED_TB_CORE \
 	  +define+NYL_TB_LANES=$* $(CORE_SOURCES)

@@ -41,54 +41,12 @@ module nyl_sched_tb;
     ForceParity
   } force_e;
 
-  // ===========================================================================
-  // Clock, reset and cycle count
-  // ===========================================================================
-
-  logic   clk;
-  logic   rst_n;
-  longint cycle;
-  int     errors;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic void fail(string message);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, message);
-    if (errors >= MaxErrors) $fatal(1, "too many errors");
-  endfunction
+  `include "nyl_sched_tb_base.svh"
 
   // ===========================================================================
-  // Design under test
+  // Check node, termination and bank signals
   // ===========================================================================
 
-  logic                            ingest_core_tok_valid;
-  nyl_token_t                      ingest_core_tok;
-  logic                            core_ingest_tok_ready;
-  logic                            core_out_tok_valid;
-  nyl_token_t                      core_out_tok;
-  logic                            out_core_tok_ready;
-  logic           [QueueDepth-1:0] jobq_abort;
-  nyl_code_hdr_t                   jobq_code_hdr           [NumCodes];
-  logic                            core_ct_rd_en;
-  nyl_ct_addr_t                    core_ct_rd_addr;
-  nyl_ct_entry_t                   ct_core_rd_data;
-  logic                            ct_core_rd_perr;
-  logic                            sched_cnu_op_valid_s0;
-  nyl_op_t                         sched_cnu_op_s0;
-  nyl_job_desc_t                   sched_cnu_job;
-  logic                            sched_cnu_flush;
-  logic                            cnu_sched_pop;
-  logic                            cnu_sched_layer_popped;
-  logic                            cnu_sched_retire_valid;
-  logic           [      ColW-1:0] cnu_sched_retire_column;
-  logic                            cnu_sched_quiet;
   logic                            cnu_term_check_valid;
   nyl_layer_id_t                   cnu_term_check_id;
   logic           [     Lanes-1:0] cnu_term_check_bits;
@@ -97,19 +55,6 @@ module nyl_sched_tb;
   logic                            cnu_term_flip;
   logic                            cnu_term_perr_valid;
   nyl_mem_e                        cnu_term_perr_mem;
-  logic                            sched_term_start;
-  nyl_token_t                      sched_term_token;
-  logic           [      RowW-1:0] sched_term_rows;
-  logic                            sched_term_perr_valid;
-  logic                            sched_term_abort;
-  logic                            term_verdict_valid;
-  nyl_verdict_t                    term_verdict;
-  logic           [     IterW-1:0] term_sched_iterations;
-  logic           [    UnsatW-1:0] term_sched_unsat;
-  nyl_mem_e                        term_sched_mem;
-  logic                            sched_core_bank;
-  logic                            sched_core_busy;
-  logic                            sched_core_stall;
   logic                            core_banks_wr_en;
   logic           [      ColW-1:0] core_banks_wr_addr;
   logic           [     Lanes-1:0] core_banks_wr_mask;
@@ -216,44 +161,7 @@ module nyl_sched_tb;
 
   localparam bit CoreMode = 1'b0;
 
-  nyl_sched u_sched (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .ingest_core_tok_valid  (ingest_core_tok_valid),
-      .ingest_core_tok        (ingest_core_tok),
-      .core_ingest_tok_ready  (core_ingest_tok_ready),
-      .core_out_tok_valid     (core_out_tok_valid),
-      .core_out_tok           (core_out_tok),
-      .out_core_tok_ready     (out_core_tok_ready),
-      .jobq_abort             (jobq_abort),
-      .jobq_code_hdr          (jobq_code_hdr),
-      .core_ct_rd_en          (core_ct_rd_en),
-      .core_ct_rd_addr        (core_ct_rd_addr),
-      .ct_core_rd_data        (ct_core_rd_data),
-      .ct_core_rd_perr        (ct_core_rd_perr),
-      .sched_cnu_op_valid_s0  (sched_cnu_op_valid_s0),
-      .sched_cnu_op_s0        (sched_cnu_op_s0),
-      .sched_cnu_job          (sched_cnu_job),
-      .sched_cnu_flush        (sched_cnu_flush),
-      .cnu_sched_pop          (cnu_sched_pop),
-      .cnu_sched_layer_popped (cnu_sched_layer_popped),
-      .cnu_sched_retire_valid (cnu_sched_retire_valid),
-      .cnu_sched_retire_column(cnu_sched_retire_column),
-      .cnu_sched_quiet        (cnu_sched_quiet),
-      .sched_term_start       (sched_term_start),
-      .sched_term_token       (sched_term_token),
-      .sched_term_rows        (sched_term_rows),
-      .sched_term_perr_valid  (sched_term_perr_valid),
-      .sched_term_abort       (sched_term_abort),
-      .term_verdict_valid     (term_verdict_valid),
-      .term_verdict           (term_verdict),
-      .term_sched_iterations  (term_sched_iterations),
-      .term_sched_unsat       (term_sched_unsat),
-      .term_sched_mem         (term_sched_mem),
-      .sched_core_bank        (sched_core_bank),
-      .sched_core_busy        (sched_core_busy),
-      .sched_core_stall       (sched_core_stall)
-  );
+  `include "nyl_sched_tb_dut.svh"
 
   nyl_term #(
       .Lanes(Lanes)

@@ -16,7 +16,7 @@ SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_sched.sv $(RTL)/nyl_sched_checker.sv \
            $(HERE)/nyl_sched_limit_tb.sv
 
 VFLAGS := --binary --timing --assert -j 0 --top-module nyl_sched_limit_tb \
-          --x-assign unique --x-initial unique -Wall -Wno-fatal
+          --x-assign unique --x-initial unique -Wall -Wno-fatal -I$(ROOT)/dv/unit/sched
 
 .PHONY: test build clean
 
@@ -27,7 +27,7 @@ test: $(BUILD)/Vnyl_sched_limit_tb
 
 build: $(BUILD)/Vnyl_sched_limit_tb
 
-$(BUILD)/Vnyl_sched_limit_tb: $(SOURCES)
+$(BUILD)/Vnyl_sched_limit_tb: $(SOURCES) $(wildcard $(ROOT)/dv/unit/sched/*.svh)
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/build.log; exit 1; }
