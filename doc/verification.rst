@@ -171,6 +171,11 @@ the same cycle. The test fails if no write of a repeated column retires
 before the last one. The scoreboard that cleared a column at its first
 retire fails it.
 
+The scheduler limit test (``dv/unit/sched_limit``, section 7.4) includes the
+clock, error count, scheduler port signals and scheduler instance of this
+testbench from ``dv/unit/sched``, and plays the code table, the check node
+timing and the verdict itself.
+
 2. Checks on every run
 ======================
 
