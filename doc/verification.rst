@@ -54,6 +54,7 @@ File                            Contents
 ``nyl_tb_tests_table.svh``      Bad and unwritten code table entries, rows that repeat a
                                 column
 ``nyl_tb_tests_meet.svh``       Requests that meet on a sticky bit or a tag fence
+``nyl_tb_tests_meet2.svh``      Aborts that meet a posterior parity error in output
 ``nyl_tb.f``                    File list of the testbench and the model
 ``nyl_tb.vlt``                  Lint waivers for testbench and model sources
 ==============================  ===============================================================
@@ -746,6 +747,42 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        ``pslverr``.
      - Interface specification, sections 4.4, 4.5 and 6.4
      - default, minimal, reduced
+   * - ``parity_close_abort``
+     - A job clean on arrival waits for the output while the sink holds the
+       TLAST beat of the job ahead, and one lane of its column 1 is flipped
+       in both banks. Its beat 0 is shown and held, so the parity error
+       waits at the head of the output buffer. The sink then takes beat 0
+       in exactly one cycle, placed from two cycles before to two cycles
+       after the first access cycle of an ``ABORT``, which the test
+       confirms at the ports. The close beat must be shown in the next
+       cycle in every round. When beat 0 is taken after the access cycle,
+       the job must end ABORTED with memory 0 and ``ERR_STATUS`` must stay
+       clear. When it is taken in or before the access cycle, the job must
+       end PARITY_ERROR with memory 1, and ``LATE_ABORT`` must be clear
+       while the close beat is held and set with ``irq`` rising after the
+       push cycle. Both frames carry beat 0 and the close beat, the queues
+       must be empty after every round, and four jobs decode afterwards.
+     - Interface specification, sections 6.4 and 6.5
+     - default, minimal, reduced
+   * - ``parity_drop_abort``
+     - As in ``parity_close_abort``, but column 0 is flipped, so the frame
+       is dropped before any beat is shown. A round without an abort gives
+       the cycles from the TLAST take of the job ahead to the push of the
+       PARITY_ERROR record, and the drop is taken as the cycle before the
+       push. An ``ABORT`` is then aimed from three cycles before the drop
+       to one after it. An access cycle before the drop must end the job
+       ABORTED with memory 0, and one in the drop cycle PARITY_ERROR with
+       memory 1, both with ``ERR_STATUS`` clear, and one in the push cycle
+       finds the job DONE and sets ``ABORT_MISS``. Access cycles must fall
+       in the cycle before the drop and in it. No beat of the job may be
+       shown in any round. Last, fifteen records and the record of the job
+       ahead fill the completion queue, so the dropped job's record waits.
+       An ``ABORT`` of it, and in a second round an abort of all jobs,
+       must leave ``ERR_STATUS`` clear and ``QUEUE_STATUS`` unchanged, and
+       the record must read PARITY_ERROR with memory 1 once the queue has
+       room. Four jobs decode afterwards.
+     - Interface specification, sections 6.4 and 6.5
+     - default, minimal, reduced
 
 3.1 Fault hooks
 ---------------
@@ -985,7 +1022,8 @@ checks of section 2 run in every test and are named by their check name.
    * - Requests that meet
      - ``queue_traffic``, ``code_writes``, ``submit_rules``,
        ``abort_flush``, ``abort_offered``, ``abort_output``,
-       ``sticky_meet``, ``unfence_meet``, ``fence_meet``
+       ``sticky_meet``, ``unfence_meet``, ``fence_meet``,
+       ``parity_close_abort``, ``parity_drop_abort``
      - The outcomes of the interface specification, section 6.5
    * - Requests that meet, ``ERR_STATUS`` clear in the cycle its bit is
        set again
@@ -1005,6 +1043,17 @@ checks of section 2 run in every test and are named by their check name.
        after the flush, leaves it fenced. The flush cycle is located by the
        ABORT outcome at the ports, and the test fails when no release meets
        the fence
+   * - Requests that meet, abort against a parity close beat
+     - ``parity_close_abort`` (default, minimal, reduced)
+     - ABORTED with memory 0 when the access cycle is before the cycle the
+       close beat is taken, PARITY_ERROR with memory 1 and ``LATE_ABORT``
+       from that cycle, with the parity error waiting behind backpressure
+   * - Requests that meet, abort of a job whose frame a parity error
+       dropped
+     - ``parity_drop_abort`` (default, minimal, reduced)
+     - ABORTED with memory 0 when the access cycle is before the drop,
+       PARITY_ERROR with memory 1 and no error bit from the drop cycle and
+       while the record waits for queue space
 
 4. Cover points
 ===============

@@ -1660,6 +1660,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_release.svh"
   `include "nyl_tb_tests_meet.svh"
   `include "nyl_tb_tests_boundary.svh"
+  `include "nyl_tb_tests_meet2.svh"
 
   // Every test is called from a class task of its own. Verilator inlines
   // package tasks into their caller, and one call site for every test made
@@ -1720,6 +1721,8 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(code_payload,   test_code_payload(env))
   `NYL_TEST_RUNNER(abort_boundary, test_abort_boundary(env))
   `NYL_TEST_RUNNER(abort_held,     test_abort_held(env))
+  `NYL_TEST_RUNNER(parity_close_abort, test_parity_close_abort(env))
+  `NYL_TEST_RUNNER(parity_drop_abort,  test_parity_drop_abort(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1799,6 +1802,8 @@ package nyl_tb_pkg;
       "code_payload":   nyl_run_code_payload::run(env);
       "abort_boundary": nyl_run_abort_boundary::run(env);
       "abort_held":     nyl_run_abort_held::run(env);
+      "parity_close_abort": nyl_run_parity_close_abort::run(env);
+      "parity_drop_abort":  nyl_run_parity_drop_abort::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

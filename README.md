@@ -180,6 +180,5 @@ fails, or a weakness found in review, with its reason.
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
-| Some request-meeting rows have no directed test | Of the rows of interface section 6.5, an abort that meets a parity close beat at the head of the output buffer and an abort of a job whose frame a parity error dropped before any beat was shown are reached only by chance in `parity` and `abort_traffic`. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
 | Companion blocks not built | The read-threshold tracking engine and the cross-die XOR parity rebuild engine are separate blocks, each usable alone, and are not part of this repository. |
