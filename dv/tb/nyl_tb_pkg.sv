@@ -1698,6 +1698,7 @@ package nyl_tb_pkg;
   `include "nyl_tb_tests_meet.svh"
   `include "nyl_tb_tests_boundary.svh"
   `include "nyl_tb_tests_init.svh"
+  `include "nyl_tb_tests_meet2.svh"
 
   // Every test is called from a class task of its own. Verilator inlines
   // package tasks into their caller, and one call site for every test made
@@ -1761,6 +1762,8 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(table_clear,    test_table_clear(env))
   `NYL_TEST_RUNNER(clear_timing,   test_clear_timing(env))
   `NYL_TEST_RUNNER(copy_a_shift,   test_copy_a_shift(env))
+  `NYL_TEST_RUNNER(parity_close_abort, test_parity_close_abort(env))
+  `NYL_TEST_RUNNER(parity_drop_abort,  test_parity_drop_abort(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1843,6 +1846,8 @@ package nyl_tb_pkg;
       "table_clear":    nyl_run_table_clear::run(env);
       "clear_timing":   nyl_run_clear_timing::run(env);
       "copy_a_shift":   nyl_run_copy_a_shift::run(env);
+      "parity_close_abort": nyl_run_parity_close_abort::run(env);
+      "parity_drop_abort":  nyl_run_parity_drop_abort::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

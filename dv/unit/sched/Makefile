@@ -36,7 +36,7 @@ CORE_SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_core.sv \
 COVER ?= --coverage-line --coverage-user $(ROOT)/dv/coverage/nyl_cover.vlt
 
 VFLAGS := --binary --timing --assert -j 0 --top-module nyl_sched_tb \
-          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(COVER)
+          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -I$(HERE) $(COVER)
 
 RUN_FLAGS := +verilator+rand+reset+2 +codes=$(CODES)
 
@@ -68,7 +68,7 @@ build: $(BUILD)/sched/Vnyl_sched_tb
 LOCAL := $(notdir $(RTL))
 local  = $(patsubst $(RTL)/%,$(LOCAL)/%,$(1))
 
-$(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES) $(ROOT)/dv/coverage/nyl_cover.vlt
+$(BUILD)/sched/Vnyl_sched_tb: $(SCHED_SOURCES) $(wildcard $(HERE)/*.svh) $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)
 	cd $(RTL)/.. && verilator $(VFLAGS) --Mdir $(BUILD)/sched $(call local,$(SCHED_SOURCES))
 
@@ -87,7 +87,7 @@ test-core: $(BUILD)/core256/Vnyl_sched_tb $(BUILD)/core32/Vnyl_sched_tb
 	  done; \
 	done
 
-$(BUILD)/core%/Vnyl_sched_tb: $(CORE_SOURCES) $(wildcard $(RTL)/*.sv) $(ROOT)/dv/coverage/nyl_cover.vlt
+$(BUILD)/core%/Vnyl_sched_tb: $(CORE_SOURCES) $(wildcard $(RTL)/*.sv $(HERE)/*.svh) $(ROOT)/dv/coverage/nyl_cover.vlt
 	mkdir -p $(BUILD)
 	cd $(RTL)/.. && verilator $(VFLAGS) --Mdir $(BUILD)/core$* -y $(LOCAL) +define+NYL_SCHED_TB_CORE \
 	  +define+NYL_TB_LANES=$* $(call local,$(CORE_SOURCES))

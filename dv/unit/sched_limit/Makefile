@@ -16,7 +16,7 @@ SOURCES := $(RTL)/nyl_pkg.sv $(RTL)/nyl_sched.sv $(RTL)/nyl_sched_checker.sv \
            $(HERE)/nyl_sched_limit_tb.sv
 
 VFLAGS := --binary --timing --assert -j 0 --top-module nyl_sched_limit_tb \
-          --x-assign unique --x-initial unique -Wall -Wno-fatal
+          --x-assign unique --x-initial unique -Wall -Wno-fatal -I$(ROOT)/dv/unit/sched
 
 .PHONY: test build clean
 
@@ -29,7 +29,7 @@ build: $(BUILD)/Vnyl_sched_limit_tb
 
 # RTL files are named relative to the folder above RTL, so the C++ of a
 # mutant's copy differs from that of the sources only where the mutant does
-$(BUILD)/Vnyl_sched_limit_tb: $(SOURCES)
+$(BUILD)/Vnyl_sched_limit_tb: $(SOURCES) $(wildcard $(ROOT)/dv/unit/sched/*.svh)
 	mkdir -p $(BUILD)
 	cd $(RTL)/.. && verilator $(VFLAGS) --Mdir $(BUILD) \
 	  $(patsubst $(RTL)/%,$(notdir $(RTL))/%,$(SOURCES)) > $(BUILD)/build.log 2>&1 || \
