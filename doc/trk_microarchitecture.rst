@@ -79,6 +79,10 @@ progress. An abort in the cycle of a take applies to the job taken, so
 ``nyl_trk_hist`` marks it aborted. ``nyl_trk_regs`` marks every queued job
 that has not been taken aborted in the abort cycle.
 
+``regs_units_abort`` is the flop of the ``ABORT`` write's checks, so it is high
+in the second access cycle of that write. Every unit, ``nyl_trk_regs``
+included, takes that cycle as the abort cycle.
+
 3.2 Page handoff
 ----------------
 
@@ -125,7 +129,7 @@ Signal                    Width   Driver             Meaning
 ``est_ctx_rd_ctx``         8      ``nyl_trk_est``    Context to read
 ``ctx_est_rd_ready``       1      ``nyl_trk_ctx``    Grant, combinational, low while an APB write to
                                                      that context waits
-``ctx_est_rsp_valid``      1      ``nyl_trk_ctx``    Read result, a fixed number of cycles after the grant
+``ctx_est_rsp_valid``      1      ``nyl_trk_ctx``    Read result, 2 cycles after the grant
 ``ctx_est_rsp``            struct ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t``: word, valid flag, parity error
 ``est_ctx_wr_valid``       1      ``nyl_trk_est``    Write the context, always accepted
 ``est_ctx_wr_ctx``         8      ``nyl_trk_est``    Context to write
@@ -133,7 +137,7 @@ Signal                    Width   Driver             Meaning
 ``est_ctx_hold``           1      ``nyl_trk_est``    The estimator holds a context, from its read grant
                                                      to its record push
 ``est_ctx_hold_ctx``       8      ``nyl_trk_est``    The context held
-``regs_ctx_cmd_valid``     1      ``nyl_trk_regs``   A context command, one at a time
+``regs_ctx_cmd_valid``     1      ``nyl_trk_regs``   A context command, one-cycle pulse, one at a time
 ``regs_ctx_cmd``           struct ``nyl_trk_regs``   ``nyl_trk_ctx_cmd_t``
 ``ctx_regs_cmd_done``      1      ``nyl_trk_ctx``    The command has finished (write landed, read data ready)
 ``ctx_regs_rsp``           struct ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t`` of a read, valid with done
@@ -143,3 +147,13 @@ Signal                    Width   Driver             Meaning
 ``ctx_regs_cmd_done``, so ``nyl_trk_ctx`` holds at most one APB command. A
 table read in the same cycle as a write to the same context returns the
 written word.
+
+Every requester reads the table in the cycle it is granted the read port, the
+lookup with its address taken straight from ``lkp_ctx``. The estimator, which
+has the first claim, is granted in the cycle of its request unless an APB
+write to the same context waits. ``ctx_regs_cmd_done`` of a read comes the
+cycle after its table read, with ``ctx_regs_rsp`` taken from the table output
+in that cycle, so ``CTX_RDATA0`` and ``CTX_RDATA1`` hold the context 3 cycles
+after the access cycle of the ``CTX_CMD`` write, or 4 when the estimator takes
+the read port first. The estimator asks for its next read only after the record of
+its previous job is pushed, so it never requests a context it still holds.
