@@ -9,6 +9,7 @@ nyl_ram_1r1w.sv
 nyl_popcount.sv
 nyl_trk_tables.sv
 nyl_trk_regs.sv
+nyl_trk_hist_count.sv
 nyl_trk_hist.sv
 nyl_trk_est.sv
 nyl_trk_ctx.sv
