@@ -138,7 +138,7 @@ Signal                    Width   Driver             Meaning
                                                      to its record push
 ``est_ctx_hold_ctx``       8      ``nyl_trk_est``    The context held
 ``regs_ctx_cmd_valid``     1      ``nyl_trk_regs``   A context command, one-cycle pulse, one at a time
-``regs_ctx_cmd``           struct ``nyl_trk_regs``   ``nyl_trk_ctx_cmd_t``
+``regs_ctx_cmd``           struct ``nyl_trk_regs``   ``nyl_trk_ctx_cmd_t``, held until the next command
 ``ctx_regs_cmd_done``      1      ``nyl_trk_ctx``    The command has finished (write landed, read data ready)
 ``ctx_regs_rsp``           struct ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t`` of a read, valid with done
 ========================  ======  =================  ==================================================
