@@ -1,0 +1,361 @@
+// =============================================================================
+// nyl_trk_hist.sv
+// Frame matching, page counts and page handoff
+// =============================================================================
+
+module nyl_trk_hist
+  import nyl_trk_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // input stream
+    input  logic                          s_axis_tvalid,
+    output logic                          s_axis_tready,
+    input  logic           [TrkLanes-1:0] s_axis_tdata,
+    input  logic                          s_axis_tlast,
+    input  logic           [ TrkTagW-1:0] s_axis_tid,
+    // offered job and abort from nyl_trk_regs
+    input  logic                          regs_hist_offer_valid,
+    input  nyl_trk_offer_t                regs_hist_offer,
+    output logic                          hist_regs_offer_take,
+    output logic                          hist_regs_unknown,
+    input  logic                          regs_units_abort,
+    // page to nyl_trk_est
+    output logic                          hist_est_page_valid,
+    output nyl_trk_page_t                 hist_est_page,
+    input  logic                          est_hist_page_ready
+);
+
+  // Cycles from the end of a job to the last add of its counts: the last
+  // column's four phases and the three popcount stages
+  localparam int unsigned DrainCycles = 7;
+
+  // Cycles of TREADY low after the end of a job, so that the next job's first
+  // count lands after the last count of this one
+  localparam int unsigned GapCycles = 2;
+  localparam int unsigned GapW = $clog2(GapCycles + 1);
+
+  // Pages between the end of their job and the estimator
+  localparam int unsigned DrainDepth = 2;
+  localparam int unsigned HeldW = 2;
+
+  typedef enum logic [1:0] {
+    FrameIdle    = 2'd0,
+    FrameCount   = 2'd1,
+    FrameDiscard = 2'd2
+  } frame_state_e;
+
+  typedef struct packed {
+    nyl_trk_job_t job;
+    logic         aborted;
+    logic         input_error;
+  } ended_job_t;
+
+  frame_state_e             frame_state_q;
+  frame_state_e             frame_state_d;
+
+  // ===========================================================================
+  // First beat and takes
+  // ===========================================================================
+
+  logic                     tready_q;
+  logic                     beat_accept;
+  logic                     frame_idle;
+  logic                     first_beat;
+  logic                     tag_match;
+  logic                     frame_take;
+  logic                     unknown_start;
+  logic                     aborted_take;
+  logic                     take;
+  logic                     take_aborted;
+  logic         [ GapW-1:0] gap_q;
+  logic         [ GapW-1:0] gap_d;
+  logic         [HeldW-1:0] held_q;
+  logic         [HeldW-1:0] held_d;
+
+  assign beat_accept = s_axis_tvalid && tready_q;
+  assign frame_idle = frame_state_q == FrameIdle;
+  assign first_beat = frame_idle && beat_accept;
+  assign tag_match = regs_hist_offer_valid && s_axis_tid == regs_hist_offer.job.tag;
+  assign frame_take = first_beat && tag_match;
+  assign unknown_start = first_beat && !tag_match;
+
+  // An aborted job offered between frames is taken without a frame, under
+  // the same spacing and page room as a frame
+  assign aborted_take  = frame_idle && !beat_accept && regs_hist_offer_valid
+                      && regs_hist_offer.aborted && gap_q == '0 && held_q < HeldW'(DrainDepth);
+
+  assign take = frame_take || aborted_take;
+  assign take_aborted = regs_hist_offer.aborted || regs_units_abort;
+
+  assign hist_regs_offer_take = take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_regs_unknown <= 1'b0;
+    end else begin
+      hist_regs_unknown <= unknown_start;
+    end
+  end
+
+  // ===========================================================================
+  // Frame being counted
+  // ===========================================================================
+
+  nyl_trk_job_t                  job_q;
+  logic         [TrkPlanesW-1:0] beat_index_q;
+  logic         [   TrkColW-1:0] column_q;
+  logic                          counting;
+  logic                          last_beat;
+  logic                          end_valid;
+  ended_job_t                    end_job;
+
+  assign counting  = frame_state_q == FrameCount;
+  assign last_beat = beat_index_q == job_q.planes && column_q == job_q.cols - TrkColW'(1);
+
+  always_ff @(posedge clk) begin
+    if (frame_take) begin
+      job_q <= regs_hist_offer.job;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index_q <= '0;
+      column_q     <= '0;
+    end else if (frame_take) begin
+      beat_index_q <= TrkPlanesW'(1);
+      column_q     <= '0;
+    end else if (counting && beat_accept) begin
+      if (beat_index_q == job_q.planes) begin
+        beat_index_q <= '0;
+        column_q     <= column_q + TrkColW'(1);
+      end else begin
+        beat_index_q <= beat_index_q + TrkPlanesW'(1);
+      end
+    end
+  end
+
+  // Frame state and job end
+  always_comb begin
+    frame_state_d       = frame_state_q;
+    end_valid           = 1'b0;
+    end_job.job         = job_q;
+    end_job.aborted     = regs_units_abort;
+    end_job.input_error = 1'b0;
+
+    unique case (frame_state_q)
+      FrameIdle: begin
+        if (aborted_take) begin
+          end_valid       = 1'b1;
+          end_job.job     = regs_hist_offer.job;
+          end_job.aborted = 1'b1;
+        end else if (frame_take) begin
+          end_job.job = regs_hist_offer.job;
+          if (take_aborted) begin
+            end_valid       = 1'b1;
+            end_job.aborted = 1'b1;
+            frame_state_d   = s_axis_tlast ? FrameIdle : FrameDiscard;
+          end else if (s_axis_tlast) begin
+            // A frame is at least two beats long
+            end_valid           = 1'b1;
+            end_job.input_error = 1'b1;
+          end else begin
+            frame_state_d = FrameCount;
+          end
+        end else if (unknown_start && !s_axis_tlast) begin
+          frame_state_d = FrameDiscard;
+        end
+      end
+
+      FrameCount: begin
+        if (regs_units_abort) begin
+          end_valid     = 1'b1;
+          frame_state_d = beat_accept && s_axis_tlast ? FrameIdle : FrameDiscard;
+        end else if (beat_accept && (last_beat || s_axis_tlast)) begin
+          end_valid           = 1'b1;
+          end_job.input_error = !(last_beat && s_axis_tlast);
+          frame_state_d       = s_axis_tlast ? FrameIdle : FrameDiscard;
+        end
+      end
+
+      FrameDiscard: begin
+        if (beat_accept && s_axis_tlast) begin
+          frame_state_d = FrameIdle;
+        end
+      end
+
+      default: begin
+        frame_state_d = FrameIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_state_q <= FrameIdle;
+    end else begin
+      frame_state_q <= frame_state_d;
+    end
+  end
+
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+
+  logic                            count_beat_valid;
+  logic           [TrkPlanesW-1:0] count_beat_index;
+  logic           [TrkPlanesW-1:0] count_planes;
+  logic                            close;
+  nyl_trk_count_t                  count_n0;
+  nyl_trk_count_t                  count_n1;
+  nyl_trk_count_t [ TrkLevels-1:0] count_e10;
+  nyl_trk_count_t [ TrkLevels-1:0] count_e01;
+
+  // Beats of a job that ends aborted in this cycle are not counted
+  assign count_beat_valid = frame_take && !take_aborted
+                         || counting && beat_accept && !regs_units_abort;
+  assign count_beat_index = frame_take ? '0 : beat_index_q;
+  assign count_planes = frame_take ? regs_hist_offer.job.planes : job_q.planes;
+
+  nyl_trk_hist_count u_count (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .hist_count_beat_valid(count_beat_valid),
+      .hist_count_beat_index(count_beat_index),
+      .hist_count_planes    (count_planes),
+      .hist_count_beat_data (s_axis_tdata),
+      .hist_count_close     (close),
+      .count_hist_n0        (count_n0),
+      .count_hist_n1        (count_n1),
+      .count_hist_e10       (count_e10),
+      .count_hist_e01       (count_e01)
+  );
+
+  // ===========================================================================
+  // Ended jobs
+  // ===========================================================================
+
+  // A job's page is closed DrainCycles after its end, when its last count has
+  // landed. Jobs end at least GapCycles + 1 apart, so the next job's counts
+  // land after the close.
+  ended_job_t    [ DrainDepth-1:0] ended_q;
+  logic                            ended_wr_q;
+  logic                            ended_rd_q;
+  logic          [      HeldW-1:0] ended_count_q;
+  logic          [DrainCycles-1:0] drain_q;
+  logic                            close_wait_q;
+  logic                            close_due;
+  logic                            page_free;
+  logic                            page_take;
+  logic                            page_valid_q;
+  nyl_trk_page_t                   page_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < DrainDepth; entry++) begin
+      if (end_valid && ended_wr_q == 1'(entry)) begin
+        ended_q[entry] <= end_job;
+      end else if (regs_units_abort) begin
+        ended_q[entry].aborted <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_wr_q    <= 1'b0;
+      ended_rd_q    <= 1'b0;
+      ended_count_q <= '0;
+    end else begin
+      if (end_valid) begin
+        ended_wr_q <= !ended_wr_q;
+      end
+      if (close) begin
+        ended_rd_q <= !ended_rd_q;
+      end
+      ended_count_q <= ended_count_q + HeldW'(end_valid) - HeldW'(close);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q      <= '0;
+      close_wait_q <= 1'b0;
+    end else begin
+      drain_q      <= {drain_q[DrainCycles-2:0], end_valid};
+      close_wait_q <= close_due && !page_free;
+    end
+  end
+
+  assign close_due = drain_q[DrainCycles-1] || close_wait_q;
+  assign page_free = !page_valid_q || est_hist_page_ready;
+  assign close     = close_due && page_free;
+
+  // ===========================================================================
+  // Page handoff
+  // ===========================================================================
+
+  assign page_take = page_valid_q && est_hist_page_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_valid_q <= 1'b0;
+    end else if (close) begin
+      page_valid_q <= 1'b1;
+    end else if (page_take) begin
+      page_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close) begin
+      page_q.job         <= ended_q[ended_rd_q].job;
+      page_q.aborted     <= ended_q[ended_rd_q].aborted || regs_units_abort;
+      page_q.input_error <= ended_q[ended_rd_q].input_error;
+      page_q.n0          <= count_n0;
+      page_q.n1          <= count_n1;
+      page_q.e10         <= count_e10;
+      page_q.e01         <= count_e01;
+    end else if (regs_units_abort) begin
+      page_q.aborted <= 1'b1;
+    end
+  end
+
+  assign hist_est_page_valid = page_valid_q;
+  assign hist_est_page = page_q;
+
+  // ===========================================================================
+  // Input ready
+  // ===========================================================================
+
+  // Pages held between their job's end and the estimator. A new job is taken
+  // only while at most one is held, so a closing page always finds the page
+  // register free or about to be freed.
+  assign held_q = ended_count_q + HeldW'(page_valid_q);
+  assign held_d = ended_count_q + HeldW'(end_valid) - HeldW'(close)
+                + HeldW'(close || page_valid_q && !page_take);
+
+  always_comb begin
+    gap_d = '0;
+    if (end_valid) begin
+      gap_d = GapW'(GapCycles);
+    end else if (gap_q != '0) begin
+      gap_d = gap_q - GapW'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q    <= '0;
+      tready_q <= 1'b0;
+    end else begin
+      gap_q <= gap_d;
+      tready_q <= frame_state_d != FrameIdle
+               || regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort
+                  && gap_d == '0 && held_d < HeldW'(DrainDepth);
+    end
+  end
+
+  assign s_axis_tready = tready_q;
+
+endmodule
