@@ -59,13 +59,13 @@ class nyl_trk_engine_model;
   function new();
     estimator = new();
     foreach (words[index]) words[index] = '0;
+    foreach (perr[index]) perr[index] = 1'b0;
     reset();
   endfunction
 
-  // The table memory keeps its words
+  // The table memory keeps its words and their parity
   function void reset();
     foreach (valid[index]) valid[index] = 1'b0;
-    foreach (perr[index]) perr[index] = 1'b0;
     jobs.delete();
     records.delete();
     errors = '0;
@@ -130,14 +130,16 @@ class nyl_trk_engine_model;
     return TrkSubmitAccepted;
   endfunction
 
-  // Index of the offered job, -1 when none
+  // Index of the job the next frame is matched to, -1 when none. Aborted jobs
+  // are taken without a frame, so they are passed over.
   function int offered();
-    foreach (jobs[index]) if (!jobs[index].taken) return index;
+    foreach (jobs[index]) if (!jobs[index].taken && !jobs[index].aborted) return index;
     return -1;
   endfunction
 
   // Outcome of the offered job's frame. A counted frame gives its counts in
-  // page, which the model completes with the job fields.
+  // page, which the model completes with the job fields. An aborted frame is
+  // one whose first beat was taken in or before the abort cycle.
   function void frame(nyl_trk_frame_e outcome, nyl_trk_page_t page = '0);
     int index;
     index = offered();

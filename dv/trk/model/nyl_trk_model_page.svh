@@ -78,15 +78,15 @@ function automatic real nyl_trk_q(real x);
   return 0.5 * nyl_trk_erfc(x / 1.41421356237309504880);
 endfunction
 
-// x with Q(x) = p, by bisection, for p in (0, 0.5]
+// x with Q(x) = p, by bisection, for p in (0, 1)
 function automatic real nyl_trk_q_inverse(real p);
   real low;
   real high;
   real middle;
-  if (p <= 0.0 || p > 0.5) $fatal(1, "nyl_trk_q_inverse: probability %g out of range", p);
-  low = 0.0;
+  if (p <= 0.0 || p >= 1.0) $fatal(1, "nyl_trk_q_inverse: probability %g out of range", p);
+  low = -40.0;
   high = 40.0;
-  for (int step = 0; step < 80; step++) begin
+  for (int step = 0; step < 100; step++) begin
     middle = 0.5 * (low + high);
     if (nyl_trk_q(middle) > p) low = middle;
     else high = middle;
