@@ -176,6 +176,8 @@ module nyl_trk_tb;
       if (u_dut.u_ctx.u_table.wr_en) begin
         int unsigned ctx;
         ctx = int'(u_dut.u_ctx.u_table.wr_addr);
+        table_write_log.push_back('{cycle: cycle, ctx: ctx,
+                                    word: nyl_trk_ctx_t'(u_dut.u_ctx.u_table.wr_data)});
         landed_word[ctx]  = nyl_trk_ctx_t'(u_dut.u_ctx.u_table.wr_data);
         landed_known[ctx] = 1'b1;
         landed_valid[ctx] = 1'b1;

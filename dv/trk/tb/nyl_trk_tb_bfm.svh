@@ -109,6 +109,8 @@ class nyl_trk_frame;
   nyl_trk_beat_t beats[$];
   bit last[$];
   bit no_gaps;
+  // First beat shown no earlier than this cycle
+  longint unsigned start_at;
   int accepted;
   bit done;
   longint unsigned first_cycle;
@@ -167,6 +169,10 @@ class nyl_trk_axis_source;
       end
       frame = frames[0];
       frame_generation = generation;
+      while (frame_generation == generation && cycle + 1 < frame.start_at) begin
+        vif.tvalid <= 1'b0;
+        @(posedge vif.clk);
+      end
 
       for (int index = 0; index < frame.beats.size(); index++) begin
         // Gaps and holds

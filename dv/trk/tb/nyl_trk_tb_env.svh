@@ -368,6 +368,24 @@ class nyl_trk_env;
     fw.put();
   endtask
 
+  // Head record without popping it, waiting until there is one
+  task peek_record(output nyl_trk_cpl_t got);
+    bit [31:0] head[3];
+    fw.get();
+    do reg_read(TrkRegCplHead0, head[0]); while (!head[0][31]);
+    reg_read(TrkRegCplHead1, head[1]);
+    reg_read(TrkRegCplHead2, head[2]);
+    got = '0;
+    got.tag = head[0][7:0];
+    got.ctx = head[0][15:8];
+    got.status = nyl_trk_status_e'(head[0][18:16]);
+    got.e10 = head[1][15:0];
+    got.e01 = head[1][31:16];
+    got.estimate = head[2][11:0];
+    got.offset = head[2][27:16];
+    fw.put();
+  endtask
+
   task pop_record_any();
     bit popped;
     nyl_trk_cpl_t got;

@@ -103,6 +103,7 @@ package nyl_trk_tb_pkg;
   longint unsigned tready_held_cycles;
   push_log_t push_log[$];
   write_log_t est_write_log[$];
+  write_log_t table_write_log[$];
 
   // Table contents as landed at the write port of the table
   nyl_trk_ctx_t landed_word[TrkContexts];
@@ -141,5 +142,8 @@ package nyl_trk_tb_pkg;
   `include "nyl_trk_tb_bfm.svh"
   `include "nyl_trk_tb_env.svh"
   `include "nyl_trk_tb_tests.svh"
+  `include "nyl_trk_tb_tests_sweep.svh"
+  `include "nyl_trk_tb_tests_timing.svh"
+  `include "nyl_trk_tb_run.svh"
 
 endpackage

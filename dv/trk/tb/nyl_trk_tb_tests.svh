@@ -438,28 +438,3 @@ task automatic test_reset(nyl_trk_env env);
     init_contexts(env, 0, 7);
   end
 endtask
-
-// =============================================================================
-// Test selection
-// =============================================================================
-
-task automatic run_test(nyl_trk_env env);
-  env.begin_test();
-  case (env.test_name)
-    "smoke":         test_smoke(env);
-    "random_jobs":   test_random_jobs(env);
-    "back_to_back":  test_back_to_back(env);
-    "framing":       test_framing(env);
-    "submit_refuse": test_submit_refuse(env);
-    "pop_empty":     test_pop_empty(env);
-    "no_context":    test_no_context(env);
-    "parity":        test_parity(env);
-    "lookup_updates": test_lookup_updates(env);
-    "reset":         test_reset(env);
-    default: begin
-      fail($sformatf("unknown test %s", env.test_name));
-      return;
-    end
-  endcase
-  env.end_test();
-endtask

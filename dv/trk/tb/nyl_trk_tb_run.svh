@@ -1,0 +1,32 @@
+// =============================================================================
+// nyl_trk_tb_run.svh
+// Test selection of the tracking engine testbench
+// =============================================================================
+
+task automatic run_test(nyl_trk_env env);
+  env.begin_test();
+  case (env.test_name)
+    "smoke":         test_smoke(env);
+    "random_jobs":   test_random_jobs(env);
+    "back_to_back":  test_back_to_back(env);
+    "framing":       test_framing(env);
+    "submit_refuse": test_submit_refuse(env);
+    "pop_empty":     test_pop_empty(env);
+    "no_context":    test_no_context(env);
+    "parity":        test_parity(env);
+    "lookup_updates": test_lookup_updates(env);
+    "reset":         test_reset(env);
+    "abort_sweep":   test_abort_sweep(env);
+    "abort_frame":   test_abort_frame(env);
+    "write_sweep":   test_write_sweep(env);
+    "one_column":    test_one_column(env);
+    "throughput":    test_throughput(env);
+    "latency":       test_latency(env);
+    "gain_sweep":    test_gain_sweep(env);
+    default: begin
+      fail($sformatf("unknown test %s", env.test_name));
+      return;
+    end
+  endcase
+  env.end_test();
+endtask
