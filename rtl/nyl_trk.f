@@ -11,6 +11,11 @@ nyl_trk_tables.sv
 nyl_trk_regs.sv
 nyl_trk_hist_count.sv
 nyl_trk_hist.sv
+nyl_trk_est_pkg.sv
+nyl_trk_est_log.sv
+nyl_trk_est_side.sv
+nyl_trk_est_div.sv
+nyl_trk_est_fit.sv
 nyl_trk_est.sv
 nyl_trk_ctx.sv
 nyl_trk_top.sv
