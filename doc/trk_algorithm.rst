@@ -305,7 +305,7 @@ do not depend on the context and are computed while the context is read.
 
 A job that is aborted after its take and before its context write pushes an
 ABORTED record once it holds its reservation and, when its context read was
-requested, once that read has been granted. It writes no context.
+requested, once the word of that read has arrived. It writes no context.
 
 8. Worked examples
 ==================
