@@ -162,7 +162,7 @@ module nyl_trk_est
       .clk           (clk),
       .rst_n         (rst_n),
       .est_side_start(side_start),
-      .est_side_page (take ? hist_est_page : page_q),
+      .est_side_page (page_q),
       .side_est_done (side_done),
       .side_est_sums (sums)
   );
@@ -213,7 +213,7 @@ module nyl_trk_est
     if (!rst_n) begin
       fin_q      <= '0;
       fin_done_q <= 1'b0;
-    end else if (take) begin
+    end else if (take || push_q) begin
       fin_q      <= '0;
       fin_done_q <= 1'b0;
     end else begin
@@ -377,6 +377,7 @@ module nyl_trk_est
   // ===========================================================================
 
   logic            writes;
+  logic            fin_push;
   logic            wr_valid_q;
   logic            abort_push;
   nyl_trk_status_e status_push;
@@ -387,7 +388,8 @@ module nyl_trk_est
   assign writes     = (status_q == TrkUpdated) | (status_q == TrkOneSided);
   assign abort_push = job_q & ~push_q & ~take & (abort_any | skip_q) & rd_quiet
                     & (rsv_done_q | reserve_q);
-  assign push_d     = (fin_q[4] & ~take) | abort_push;
+  assign fin_push   = fin_q[4] & job_q & ~push_q & ~take;
+  assign push_d     = fin_push | abort_push;
 
   always_comb begin
     if (abort_any) begin
@@ -433,7 +435,7 @@ module nyl_trk_est
       wr_valid_q <= 1'b0;
     end else begin
       push_q     <= push_d;
-      wr_valid_q <= fin_q[4] & ~take & ~abort_any & ~skip_q & writes;
+      wr_valid_q <= fin_push & ~abort_any & ~skip_q & writes;
     end
   end
 

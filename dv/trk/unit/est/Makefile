@@ -25,12 +25,20 @@ VFLAGS := --binary --timing --assert -j 2 --top-module nyl_trk_est_tb -I$(MODEL)
 
 .PHONY: test build clean
 
+# Stimulus mixes: default, frequent aborts between sparse pages, and a
+# completion queue that is nearly always full behind a stalling read port
+MIXES := default aborts full
+KNOBS_default :=
+KNOBS_aborts  := +abort=60 +gap=60
+KNOBS_full    := +pop=2 +stall=50 +gap=0 +abort=5
+
 test: $(BUILD)/Vnyl_trk_est_tb
-	for seed in $(SEEDS); do \
+	$(foreach mix,$(MIXES),for seed in $(SEEDS); do \
+	  log=$(BUILD)/$(mix)_seed$$seed.log; \
 	  $(BUILD)/Vnyl_trk_est_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    +jobs=$(JOBS) | tee $(BUILD)/seed$$seed.log; \
-	  grep -q "nyl_trk_est_tb: PASSED" $(BUILD)/seed$$seed.log; \
-	done
+	    +jobs=$(JOBS) $(KNOBS_$(mix)) | tee $$log; \
+	  grep -q "nyl_trk_est_tb: PASSED" $$log; \
+	done;)
 
 build: $(BUILD)/Vnyl_trk_est_tb
 
