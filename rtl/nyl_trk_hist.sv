@@ -245,6 +245,7 @@ module nyl_trk_hist
   logic          [      HeldW-1:0] ended_count_q;
   logic          [DrainCycles-1:0] drain_q;
   logic                            close_wait_q;
+  logic                            drain_done;
   logic                            close_due;
   logic                            page_free;
   logic                            page_take;
@@ -287,15 +288,16 @@ module nyl_trk_hist
     end
   end
 
-  assign close_due = drain_q[DrainCycles-1] || close_wait_q;
-  assign page_free = !page_valid_q || est_hist_page_ready;
-  assign close     = close_due && page_free;
+  assign drain_done = drain_q[DrainCycles-1];
+  assign close_due  = drain_done || close_wait_q;
+  assign page_free  = !page_valid_q || est_hist_page_ready;
+  assign close      = close_due && page_free;
 
   // ===========================================================================
   // Page handoff
   // ===========================================================================
 
-  assign page_take = page_valid_q && est_hist_page_ready;
+  assign page_take  = page_valid_q && est_hist_page_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
