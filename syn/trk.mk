@@ -3,8 +3,6 @@
 # Lint and elaboration of the tracking engine
 # =============================================================================
 
-TRK_BUILD ?= $(BUILD)/trk
-
 # Waivers: a unique case keeps its default arm on purpose, to drive outputs
 # to known values when an unreachable state is reached; a width cast that a
 # parameter value needs is reported as useless for the other values.
@@ -30,6 +28,6 @@ lint-trk-macros: check-tools
 	  --error-limit 50 -Wextra -Werror $(TRK_SLANG_WAIVERS)
 
 elab-trk: check-tools
-	mkdir -p $(TRK_BUILD)
-	yosys -q -l $(TRK_BUILD)/elab.log -c syn/elab_trk.tcl
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/trk.log -c syn/elab_trk.tcl
 	@echo "elab-trk: no latch, loop, undriven or multiply driven net"
