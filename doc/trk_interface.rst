@@ -389,7 +389,10 @@ without a frame.
 
 ``s_axis_tready`` is driven from a flop. It is high in every cycle in which a
 frame is being counted or discarded. Between frames it is high while a job is
-offered and the engine can take a new page, and low while no job is offered.
+offered and the engine can take a new page, and low while no job is offered or
+the offered job is aborted. It is also low between frames in the two cycles
+after the end of a job (the cycle of the beat or abort that ends its frame, or
+its take when it has no frame), while the last counts of that job are added.
 The engine counts one frame while the counts of the page before it wait for
 the estimator, which may still work on the page before that. When a frame
 ends while the counts of the previous page still wait, ``s_axis_tready`` stays
