@@ -3,10 +3,11 @@
 # Tracking targets of the reference model, outside CI
 # =============================================================================
 
-TRK_MEASURE_DIR   ?= dv/trk/measure
-TRK_MEASURE_BUILD ?= build/model/measure
-TRK_MEASURE_MODEL ?= dv/trk/model
-TRK_MEASURE_PKG   ?= rtl/nyl_trk_pkg.sv
+TRK_MEASURE_ROOT  ?= $(if $(ROOT),$(ROOT),.)
+TRK_MEASURE_DIR   ?= $(TRK_MEASURE_ROOT)/dv/trk/measure
+TRK_MEASURE_BUILD ?= $(TRK_MEASURE_ROOT)/build/model/measure
+TRK_MEASURE_MODEL ?= $(TRK_MEASURE_ROOT)/dv/trk/model
+TRK_MEASURE_PKG   ?= $(TRK_MEASURE_ROOT)/rtl/nyl_trk_pkg.sv
 
 TRK_MEASURE_SOURCES := $(TRK_MEASURE_PKG) $(TRK_MEASURE_MODEL)/nyl_trk_model_pkg.sv \
                        $(wildcard $(TRK_MEASURE_MODEL)/*.svh) \

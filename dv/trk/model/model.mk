@@ -3,9 +3,12 @@
 # Tracking engine reference model self-check
 # =============================================================================
 
-TRK_MODEL_DIR   ?= dv/trk/model
-TRK_MODEL_BUILD ?= build/model/trk
-TRK_PKG         ?= rtl/nyl_trk_pkg.sv
+# Paths from the repository root, or from the working folder when the file is
+# used alone
+TRK_MODEL_ROOT  ?= $(if $(ROOT),$(ROOT),.)
+TRK_MODEL_DIR   ?= $(TRK_MODEL_ROOT)/dv/trk/model
+TRK_MODEL_BUILD ?= $(TRK_MODEL_ROOT)/build/model/trk
+TRK_PKG         ?= $(TRK_MODEL_ROOT)/rtl/nyl_trk_pkg.sv
 
 TRK_MODEL_SOURCES := $(TRK_PKG) $(TRK_MODEL_DIR)/nyl_trk_model_pkg.sv \
                      $(wildcard $(TRK_MODEL_DIR)/*.svh)
