@@ -24,7 +24,7 @@ trk-measure: $(TRK_MEASURE_BUILD)/Vnyl_trk_measure
 # Verilator makes its output folder but not the folders above it
 $(TRK_MEASURE_BUILD)/Vnyl_trk_measure: $(TRK_MEASURE_SOURCES)
 	mkdir -p $(TRK_MEASURE_BUILD)
-	verilator --binary -j 2 -MAKEFLAGS OPT_FAST=-O2 -Wno-fatal -I$(TRK_MEASURE_MODEL) \
+	verilator --binary -j 2 -MAKEFLAGS OPT_FAST=-O2 -I$(TRK_MEASURE_MODEL) \
 	  $(TRK_MEASURE_PKG) $(TRK_MEASURE_MODEL)/nyl_trk_model_pkg.sv \
 	  $(TRK_MEASURE_DIR)/nyl_trk_measure.sv \
 	  --top-module nyl_trk_measure -Mdir $(TRK_MEASURE_BUILD) \

@@ -21,7 +21,7 @@ test-trk-model: $(TRK_MODEL_BUILD)/Vtest_trk_model
 # Verilator makes its output folder but not the folders above it
 $(TRK_MODEL_BUILD)/Vtest_trk_model: $(TRK_MODEL_SOURCES) $(TRK_MODEL_DIR)/test_trk_model.sv
 	mkdir -p $(TRK_MODEL_BUILD)
-	verilator --binary -j 2 -MAKEFLAGS OPT_FAST=-O2 -Wno-fatal -I$(TRK_MODEL_DIR) \
+	verilator --binary -j 2 -MAKEFLAGS OPT_FAST=-O2 -I$(TRK_MODEL_DIR) \
 	  $(TRK_PKG) $(TRK_MODEL_DIR)/nyl_trk_model_pkg.sv $(TRK_MODEL_DIR)/test_trk_model.sv \
 	  --top-module test_trk_model -Mdir $(TRK_MODEL_BUILD) \
 	  > $(TRK_MODEL_BUILD)/build.log 2>&1 || { tail -n 40 $(TRK_MODEL_BUILD)/build.log; exit 1; }

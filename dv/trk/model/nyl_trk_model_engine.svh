@@ -231,8 +231,21 @@ class nyl_trk_engine_model;
     head2[27:16] = cpl.offset;
   endfunction
 
+  // Sticky bits set outside the model: BAD_ACCESS, UNKNOWN_FRAME, CTX_BUSY
+  function void set_error(int unsigned index);
+    errors[index] = 1'b1;
+  endfunction
+
   function void clear_errors(bit [TrkNumErr-1:0] mask);
     errors &= ~mask;
+  endfunction
+
+  function bit [TrkNumIrq-1:0] irq_status();
+    bit [TrkNumIrq-1:0] value;
+    value = '0;
+    value[TrkIrqCplReady] = records.size() != 0;
+    value[TrkIrqError] = errors != 0;
+    return value;
   endfunction
 
 endclass

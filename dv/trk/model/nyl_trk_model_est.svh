@@ -24,10 +24,10 @@ function automatic int nyl_trk_z_entry(int i);
   return int'($floor(256.0 * nyl_trk_q_inverse(p) + 0.5));
 endfunction
 
-function automatic int nyl_trk_sat12(longint value);
+function automatic int nyl_trk_sat12(int value);
   if (value > TrkEstimateMax) return TrkEstimateMax;
   if (value < TrkEstimateMin) return TrkEstimateMin;
-  return int'(value);
+  return value;
 endfunction
 
 // =============================================================================
@@ -158,8 +158,16 @@ class nyl_trk_estimator;
     int highest01;
     bit significant;
     int sum;
+    int n0;
+    int n1;
+    int e10[TrkLevels];
+    int e01[TrkLevels];
+    int min_err;
 
     planes = int'(page.job.planes);
+    n0 = int'(page.n0);
+    n1 = int'(page.n1);
+    min_err = int'(page.job.min_err);
     k1 = 0;
     k2 = 0;
     low_level = -1;
@@ -168,6 +176,8 @@ class nyl_trk_estimator;
     highest01 = -1;
     for (int level = 0; level < TrkLevels; level++) begin
       level_offset[level] = nyl_trk_level_offset(page.job, level);
+      e10[level] = int'(page.e10[level]);
+      e01[level] = int'(page.e01[level]);
       used10[level] = 1'b0;
       used01[level] = 1'b0;
       z10[level] = 0;
@@ -175,16 +185,16 @@ class nyl_trk_estimator;
       if (!nyl_trk_level_used(planes, level)) continue;
       if (low_level < 0) low_level = level;
       high_level = level;
-      used10[level] = page.e10[level] >= page.job.min_err;
-      used01[level] = page.e01[level] >= page.job.min_err;
+      used10[level] = e10[level] >= min_err;
+      used01[level] = e01[level] >= min_err;
       if (used10[level]) begin
         k1++;
-        z10[level] = z_value(page.n0, page.e10[level]);
+        z10[level] = z_value(n0, e10[level]);
         if (lowest10 < 0) lowest10 = level;
       end
       if (used01[level]) begin
         k2++;
-        z01[level] = z_value(page.n1, page.e01[level]);
+        z01[level] = z_value(n1, e01[level]);
         highest01 = level;
       end
     end
@@ -198,13 +208,13 @@ class nyl_trk_estimator;
     if (k1 == 0 || k2 == 0) begin
       significant = 1'b0;
       for (int level = 0; level < TrkLevels; level++) begin
-        if (used10[level] && page.n1 > 0) begin
-          sum = log2_count(page.n1) + log2_count(page.e10[level]) - log2_count(page.n0);
-          if (sum >= log2_count(page.job.min_err)) significant = 1'b1;
+        if (used10[level] && n1 > 0) begin
+          sum = log2_count(n1) + log2_count(e10[level]) - log2_count(n0);
+          if (sum >= log2_count(min_err)) significant = 1'b1;
         end
-        if (used01[level] && page.n0 > 0) begin
-          sum = log2_count(page.n0) + log2_count(page.e01[level]) - log2_count(page.n1);
-          if (sum >= log2_count(page.job.min_err)) significant = 1'b1;
+        if (used01[level] && n0 > 0) begin
+          sum = log2_count(n0) + log2_count(e01[level]) - log2_count(n1);
+          if (sum >= log2_count(min_err)) significant = 1'b1;
         end
       end
       if (!significant) begin
@@ -213,9 +223,11 @@ class nyl_trk_estimator;
       end
       one_sided = 1'b1;
       if (k1 > 0)
-        estimate = TrkOffsetW'(nyl_trk_sat12(16 * level_offset[low_level] - int'(current.max_step)));
+        estimate = TrkOffsetW'(nyl_trk_sat12(16 * level_offset[low_level] -
+                                             int'(current.max_step)));
       else
-        estimate = TrkOffsetW'(nyl_trk_sat12(16 * level_offset[high_level] + int'(current.max_step)));
+        estimate = TrkOffsetW'(nyl_trk_sat12(16 * level_offset[high_level] +
+                                             int'(current.max_step)));
       return;
     end
 
@@ -236,16 +248,16 @@ class nyl_trk_estimator;
     t1 = 0; t2 = 0; z1 = 0; z2 = 0; q1 = 0; q2 = 0; p1 = 0; p2 = 0;
     for (int level = 0; level < TrkLevels; level++) begin
       if (used10[level]) begin
-        t1 += level_offset[level];
-        z1 += z10[level];
-        q1 += level_offset[level] * level_offset[level];
-        p1 += level_offset[level] * z10[level];
+        t1 += longint'(level_offset[level]);
+        z1 += longint'(z10[level]);
+        q1 += longint'(level_offset[level] * level_offset[level]);
+        p1 += longint'(level_offset[level] * z10[level]);
       end
       if (used01[level]) begin
-        t2 += level_offset[level];
-        z2 += z01[level];
-        q2 += level_offset[level] * level_offset[level];
-        p2 += level_offset[level] * z01[level];
+        t2 += longint'(level_offset[level]);
+        z2 += longint'(z01[level]);
+        q2 += longint'(level_offset[level] * level_offset[level]);
+        p2 += longint'(level_offset[level] * z01[level]);
       end
     end
 
@@ -275,10 +287,10 @@ class nyl_trk_estimator;
 
   // Crossing of one side of each kind with the slope of the context sigma
   function void context_sigma(int t_a, int t_b, int z_a, int z_b, logic [TrkSigmaW-1:0] sigma);
-    longint dz;
-    longint product;
+    int dz;
+    int product;
     dz = z_a - z_b;
-    product = longint'(sigma) * dz;
+    product = int'(sigma) * dz;
     estimate = TrkOffsetW'(nyl_trk_sat12(8 * (t_a + t_b) + ((product + 256) >>> 9)));
   endfunction
 

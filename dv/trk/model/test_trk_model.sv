@@ -155,7 +155,7 @@ module test_trk_model;
     page = nyl_trk_count(job, beats);
     check(page.n1 == 8 && page.n0 == 248, "P=3 n1 and n0");
     for (int level = 0; level < TrkLevels; level++)
-      check(page.e10[level] == level + 1 && page.e01[level] == 7 - level,
+      check(int'(page.e10[level]) == level + 1 && int'(page.e01[level]) == 7 - level,
             $sformatf("P=3 level %0d: e10 %0d e01 %0d", level, page.e10[level], page.e01[level]));
 
     // The same cells read with two planes fall in bins 0 (below level 1),
@@ -268,9 +268,13 @@ module test_trk_model;
     check(engine.jobs.size() == 8, "8 outstanding");
     check(engine.queue_status() == 32'h0003_0008, "QUEUE_STATUS full and empty records");
     check(engine.submit(bad, 8'd2) == TrkSubmitFull, "full checked before tag");
-    check(engine.errors == 3'b111, "three submit sticky bits");
-    engine.clear_errors(3'b011);
-    check(engine.errors == 3'b100, "ERR_STATUS write one to clear");
+    check(engine.errors == 7'b000_0111, "three submit sticky bits");
+    engine.clear_errors(7'b000_0011);
+    check(engine.errors == 7'b000_0100, "ERR_STATUS write one to clear");
+    check(engine.irq_status() == 2'b10, "IRQ_STATUS error only");
+    engine.clear_errors('1);
+    engine.set_error(TrkErrUnknownFrame);
+    check(engine.errors == 7'b001_0000, "UNKNOWN_FRAME set from outside");
   endtask
 
   // ===========================================================================
@@ -367,6 +371,7 @@ module test_trk_model;
     check(cpl.status == TrkParityError && cpl.e10 == 7 && cpl.e01 == 9 && cpl.offset == 0,
           "tag 12 PARITY_ERROR fills e10 and e01 only");
     check(engine.queue_status() == 32'h0000_0300, "QUEUE_STATUS three records");
+    check(engine.irq_status() == 2'b11, "IRQ_STATUS records and error");
     engine.head_registers(head0, head1, head2);
     check(head0 == 32'h8004_010A && head1 == 32'h0009_0007 && head2 == 0, "head registers");
 
@@ -391,7 +396,7 @@ module test_trk_model;
     engine.frame(TrkFrameCounted, page);
     for (int tag = 0; tag < 4; tag++) begin
       check(engine.complete(cpl), "complete after abort");
-      check(cpl.tag == tag, "abort records in order");
+      check(int'(cpl.tag) == tag, "abort records in order");
       check(cpl.status == ((tag == 0) ? TrkNoContext : TrkAborted),
             $sformatf("tag %0d status %s", tag, cpl.status.name()));
       if (tag != 0) check(cpl.e10 == 0 && cpl.e01 == 0 && cpl.offset == 0, "ABORTED fills none");
