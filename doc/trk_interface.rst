@@ -330,7 +330,8 @@ Register    Bits   Field           Meaning
 ==========  =====  ==============  ==========================================================
 CTX_STATUS  0      ``busy``        A command is in progress
 CTX_STATUS  1      ``invalid``     The last read found the context's valid flag clear
-CTX_STATUS  2      ``perr``        The last read found a parity error in the context word
+CTX_STATUS  2      ``perr``        The last read found a parity error in the word of a valid
+                                   context
 CTX_STATUS  15:8   ``ctx``         Context of the last command
 ==========  =====  ==============  ==========================================================
 
