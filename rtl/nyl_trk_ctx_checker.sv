@@ -46,7 +46,6 @@ module nyl_trk_ctx_checker
   // History
   // ===========================================================================
 
-  logic                                in_reset_q;
   logic             [TrkLookupLat-1:0] lkp_take_q;
   logic             [             1:0] est_grant_q;
   logic                                apb_rd_take_q;
@@ -59,12 +58,6 @@ module nyl_trk_ctx_checker
   nyl_trk_ctx_t                        forward_word_q;
   logic             [ TrkContexts-1:0] valid_prev_q;
   logic             [ TrkContexts-1:0] valid_set_q;
-
-  /* verilator lint_off SYNCASYNCNET */  // reset sampled by this flop only
-  always_ff @(posedge clk) begin
-    in_reset_q <= !rst_n;
-  end
-  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,7 +96,7 @@ module nyl_trk_ctx_checker
   // Checked from the second cycle of reset, because a simulation that starts
   // in reset sees no reset edge and its flops take reset values at a clock
   a_reset_outputs :
-  assert property (@(posedge clk) !(in_reset_q && !rst_n) ||
+  assert property (@(posedge clk) rst_n || !$past(!rst_n) ||
                    (!lkp_ready && !lkp_rsp_valid && !ctx_est_rsp_valid && !ctx_regs_cmd_done &&
                     valid_q == '0 && !cmd_wait_q));
 

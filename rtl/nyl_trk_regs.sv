@@ -344,12 +344,16 @@ module nyl_trk_regs
   assign job_count  = job_tail_q - job_head_q;
   assign job_queued = job_tail_q - job_offer_q;
 
+  // Distances from head and offer are taken modulo the depth before the
+  // compare
   always_comb begin
     for (int entry = 0; entry < TrkJobDepth; entry++) begin
-      job_outstanding[entry] = TrkQueueCntW'(TrkQueueW'(entry) - job_head_q[TrkQueueW-1:0]) <
-          job_count;
-      job_untaken[entry] = TrkQueueCntW'(TrkQueueW'(entry) - job_offer_q[TrkQueueW-1:0]) <
-          job_queued;
+      logic [TrkQueueW-1:0] from_head;
+      logic [TrkQueueW-1:0] from_offer;
+      from_head              = TrkQueueW'(entry) - job_head_q[TrkQueueW-1:0];
+      from_offer             = TrkQueueW'(entry) - job_offer_q[TrkQueueW-1:0];
+      job_outstanding[entry] = {1'b0, from_head} < job_count;
+      job_untaken[entry]     = {1'b0, from_offer} < job_queued;
     end
   end
 
@@ -503,7 +507,7 @@ module nyl_trk_regs
       cpl_write_q    <= '0;
       cpl_count_q    <= '0;
       cpl_reserved_q <= '0;
-      cpl_room_q     <= 1'b0;
+      cpl_room_q     <= 1'b1;
     end else begin
       cpl_read_q     <= cpl_read_q + TrkQueueW'(pop_ok);
       cpl_write_q    <= cpl_write_q + TrkQueueW'(job_push);
@@ -575,7 +579,7 @@ module nyl_trk_regs
         ctx_busy_q <= 1'b0;
         if (!ctx_cmd_q.write) begin
           ctx_invalid_q <= ~ctx_regs_rsp.valid;
-          ctx_perr_q    <= ctx_regs_rsp.perr;
+          ctx_perr_q    <= ctx_regs_rsp.perr & ctx_regs_rsp.valid;
           ctx_rdata_q   <= ctx_regs_rsp.word;
         end
       end

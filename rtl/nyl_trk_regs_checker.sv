@@ -74,7 +74,6 @@ module nyl_trk_regs_checker
   // History
   // ===========================================================================
 
-  logic                                in_reset_q;
   logic                                apb_access_q;
   logic                                write_abort_q;
   logic                                apb_error_q;
@@ -91,12 +90,6 @@ module nyl_trk_regs_checker
   nyl_trk_ctx_cmd_t                    cmd_q;
   logic             [   TrkNumErr-1:0] err_prev_q;
   logic                                err_clear_q;
-
-  /* verilator lint_off SYNCASYNCNET */  // reset sampled by this flop only
-  always_ff @(posedge clk) begin
-    in_reset_q <= !rst_n;
-  end
-  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,9 +136,9 @@ module nyl_trk_regs_checker
   // Checked from the second cycle of reset, because a simulation that starts
   // in reset sees no reset edge and its flops take reset values at a clock
   a_reset_outputs :
-  assert property (@(posedge clk) !(in_reset_q && !rst_n) ||
+  assert property (@(posedge clk) rst_n || !$past(!rst_n) ||
                    (!pready && !pslverr && !irq && !regs_hist_offer_valid && !regs_units_abort &&
-                    !regs_est_cpl_room && !regs_ctx_cmd_valid && job_count == '0 &&
+                    regs_est_cpl_room && !regs_ctx_cmd_valid && job_count == '0 &&
                     cpl_count_q == '0 && cpl_reserved_q == '0 && err_q == '0 && !ctx_busy_q));
 
   // ===========================================================================
