@@ -1,14 +1,12 @@
 // =============================================================================
 // nyl_trk_est_div.sv
-// Serial restoring divider of the fit
+// Radix-4 serial divider of the fit
 // =============================================================================
 
-module nyl_trk_est_div
-  import nyl_trk_est_pkg::*;
-#(
-    parameter int unsigned RemW = TrkDividendW + 1,
-    parameter int unsigned DivW = TrkDivisorW + 1,
-    parameter int unsigned QuotW = TrkQuotW
+module nyl_trk_est_div #(
+    parameter int unsigned RemW = 49,
+    parameter int unsigned DivW = 35,
+    parameter int unsigned QuotW = 12
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -19,18 +17,44 @@ module nyl_trk_est_div
     output logic [QuotW-1:0] div_fit_quotient
 );
 
-  localparam int unsigned CountW = $clog2(QuotW);
+  localparam int unsigned Digits = QuotW / 2;
+  localparam int unsigned CountW = $clog2(Digits);
+  localparam int unsigned Lead = QuotW - 2;
 
   logic              busy_q;
   logic [CountW-1:0] count_q;
   logic              done_q;
   logic [RemW-1:0]   rem_q;
-  logic [RemW-1:0]   shifted_q;
+  logic [RemW-1:0]   once_q;
+  logic [RemW-1:0]   thrice_q;
   logic [QuotW-1:0]  quot_q;
-  logic [RemW:0]     trial;
 
-  // One quotient bit per cycle, from bit QuotW-1
-  assign trial = {1'b0, rem_q} - {1'b0, shifted_q};
+  // Two quotient bits per cycle, from the top pair
+  logic [RemW:0]   less_once;
+  logic [RemW:0]   less_twice;
+  logic [RemW:0]   less_thrice;
+  logic [1:0]      digit;
+  logic [RemW-1:0] rem_next;
+
+  assign less_once   = {1'b0, rem_q} - {1'b0, once_q};
+  assign less_twice  = {1'b0, rem_q} - {once_q, 1'b0};
+  assign less_thrice = {1'b0, rem_q} - {1'b0, thrice_q};
+
+  always_comb begin
+    if (!less_thrice[RemW]) begin
+      digit    = 2'd3;
+      rem_next = less_thrice[RemW-1:0];
+    end else if (!less_twice[RemW]) begin
+      digit    = 2'd2;
+      rem_next = less_twice[RemW-1:0];
+    end else if (!less_once[RemW]) begin
+      digit    = 2'd1;
+      rem_next = less_once[RemW-1:0];
+    end else begin
+      digit    = 2'd0;
+      rem_next = rem_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,7 +65,7 @@ module nyl_trk_est_div
       done_q <= busy_q & (count_q == '0) & ~fit_div_start;
       if (fit_div_start) begin
         busy_q  <= 1'b1;
-        count_q <= CountW'(QuotW - 1);
+        count_q <= CountW'(Digits - 1);
       end else if (busy_q) begin
         busy_q  <= (count_q != '0);
         count_q <= count_q - CountW'(1);
@@ -49,17 +73,18 @@ module nyl_trk_est_div
     end
   end
 
+  // The divisor stays below 2^DivW, so its shifted multiples fit the remainder
   always_ff @(posedge clk) begin
     if (fit_div_start) begin
-      rem_q     <= fit_div_dividend;
-      shifted_q <= RemW'(fit_div_divisor) << (QuotW - 1);
-      quot_q    <= '0;
+      rem_q    <= fit_div_dividend;
+      once_q   <= RemW'(fit_div_divisor) << Lead;
+      thrice_q <= (RemW'(fit_div_divisor) + (RemW'(fit_div_divisor) << 1)) << Lead;
+      quot_q   <= '0;
     end else if (busy_q) begin
-      if (!trial[RemW]) begin
-        rem_q <= trial[RemW-1:0];
-      end
-      quot_q    <= {quot_q[QuotW-2:0], ~trial[RemW]};
-      shifted_q <= shifted_q >> 1;
+      rem_q    <= rem_next;
+      once_q   <= once_q >> 2;
+      thrice_q <= thrice_q >> 2;
+      quot_q   <= {quot_q[QuotW-3:0], digit};
     end
   end
 

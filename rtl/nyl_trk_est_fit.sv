@@ -18,158 +18,220 @@ module nyl_trk_est_fit
 
   localparam int unsigned KqW = TrkSumQW + TrkKW + 1;
   localparam int unsigned KpW = TrkSumPW + TrkKW;
-  localparam int unsigned TtW = KqW;
-  localparam int unsigned TzW = KpW;
+  localparam int unsigned MulAW = TrkZsumW;
+  localparam int unsigned MulBW = 16;
+  localparam int unsigned ProdW = MulAW + MulBW;
   localparam int unsigned NumLoW = 14;
   localparam int unsigned DenLoW = 12;
-  localparam int unsigned ProdAW = TrkTsumW + TrkNumW - NumLoW + 1;
-  localparam int unsigned ProdBW = TrkZsumW + TrkDenW - DenLoW + 1;
-  localparam int unsigned SumW = TrkDividendW - 3;
-  localparam int unsigned RemW = TrkDividendW + 1;
+  localparam int unsigned AccW = TrkDividendW - 1;
+  localparam int unsigned DdW = TrkDivisorW + 2;
+  localparam int unsigned RemW = TrkDividendW + 3;
+  localparam int unsigned DivW = TrkDivisorW + 1;
+  localparam int unsigned StepW = 5;
 
-  typedef logic signed [TrkKW:0] k_t;
+  // Multiplier steps, one product per step from the start cycle
+  localparam logic [StepW-1:0] StepTz1 = 5'd0;
+  localparam logic [StepW-1:0] StepTz2 = 5'd1;
+  localparam logic [StepW-1:0] StepTt1 = 5'd2;
+  localparam logic [StepW-1:0] StepTt2 = 5'd3;
+  localparam logic [StepW-1:0] StepDdLo = 5'd4;
+  localparam logic [StepW-1:0] StepDdHi = 5'd5;
+  localparam logic [StepW-1:0] StepTnLo = 5'd6;
+  localparam logic [StepW-1:0] StepTnHi = 5'd7;
+  localparam logic [StepW-1:0] StepZdLo = 5'd8;
+  localparam logic [StepW-1:0] StepZdHi = 5'd9;
+  localparam logic [StepW-1:0] StepDivide = 5'd11;
 
-  // Stage valids, cleared by a new start
-  localparam int unsigned Stages = 8;
+  // ===========================================================================
+  // Step counter
+  // ===========================================================================
 
-  logic [Stages-1:0] valid_q;
+  logic             busy_q;
+  logic [StepW-1:0] step_q;
+  logic [StepW-1:0] step;
+
+  assign step = est_fit_start ? '0 : step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      busy_q <= 1'b0;
+      step_q <= '0;
     end else if (est_fit_start) begin
-      valid_q <= Stages'(1);
-    end else begin
-      valid_q <= {valid_q[Stages-2:0], 1'b0};
+      busy_q <= 1'b1;
+      step_q <= StepW'(1);
+    end else if (busy_q) begin
+      busy_q <= (step_q != StepDivide);
+      step_q <= step_q + StepW'(1);
     end
   end
 
-  // ===========================================================================
-  // Stage 0: products of the sums
-  // ===========================================================================
+  logic active;
 
-  k_t k1;
-  k_t k2;
-
-  assign k1 = k_t'({1'b0, est_fit_side10.k});
-  assign k2 = k_t'({1'b0, est_fit_side01.k});
-
-  logic signed [TtW-1:0] tt1_q;
-  logic signed [TtW-1:0] tt2_q;
-  logic signed [TzW-1:0] tz1_q;
-  logic signed [TzW-1:0] tz2_q;
-  logic signed [KqW-1:0] kq1_q;
-  logic signed [KqW-1:0] kq2_q;
-  logic signed [KpW-1:0] kp1_q;
-  logic signed [KpW-1:0] kp2_q;
-
-  always_ff @(posedge clk) begin
-    if (est_fit_start) begin
-      tt1_q <= TtW'(est_fit_side10.t) * TtW'(est_fit_side10.t);
-      tt2_q <= TtW'(est_fit_side01.t) * TtW'(est_fit_side01.t);
-      tz1_q <= TzW'(est_fit_side10.t) * TzW'(est_fit_side10.z);
-      tz2_q <= TzW'(est_fit_side01.t) * TzW'(est_fit_side01.z);
-      kq1_q <= KqW'(k1) * $signed(KqW'(est_fit_side10.q));
-      kq2_q <= KqW'(k2) * $signed(KqW'(est_fit_side01.q));
-      kp1_q <= KpW'(k1) * KpW'(est_fit_side10.p);
-      kp2_q <= KpW'(k2) * KpW'(est_fit_side01.p);
-    end
-  end
+  assign active = est_fit_start | busy_q;
 
   // ===========================================================================
-  // Stage 1: centred sums
+  // Products with the side counts, in the start cycle
   // ===========================================================================
 
-  logic signed [TrkSxxW-1:0]  sxx1_q;
-  logic signed [TrkSxxW-1:0]  sxx2_q;
-  logic signed [TrkSxzW-1:0]  sxz1_q;
-  logic signed [TrkSxzW-1:0]  sxz2_q;
+  logic [TrkKW-1:0] k1;
+  logic [TrkKW-1:0] k2;
+
+  assign k1 = est_fit_side10.k;
+  assign k2 = est_fit_side01.k;
+
+  logic signed [KqW-1:0]      kq1_q;
+  logic signed [KqW-1:0]      kq2_q;
+  logic signed [KpW-1:0]      kp1_q;
+  logic signed [KpW-1:0]      kp2_q;
   logic signed [TrkTsumW-1:0] tsum_q;
   logic signed [TrkZsumW-1:0] zsum_q;
   logic [TrkKkW-1:0]          kk_q;
 
   always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      sxx1_q <= kq1_q - tt1_q;
-      sxx2_q <= kq2_q - tt2_q;
-      sxz1_q <= TrkSxzW'(kp1_q) - TrkSxzW'(tz1_q);
-      sxz2_q <= TrkSxzW'(kp2_q) - TrkSxzW'(tz2_q);
-      tsum_q <= TrkTsumW'(k2) * TrkTsumW'(est_fit_side10.t)
-              + TrkTsumW'(k1) * TrkTsumW'(est_fit_side01.t);
-      zsum_q <= TrkZsumW'(k2) * TrkZsumW'(est_fit_side10.z)
-              - TrkZsumW'(k1) * TrkZsumW'(est_fit_side01.z);
+    if (est_fit_start) begin
+      kq1_q  <= KqW'(nyl_trk_times_k($signed(TrkTimesKW'(est_fit_side10.q)), k1));
+      kq2_q  <= KqW'(nyl_trk_times_k($signed(TrkTimesKW'(est_fit_side01.q)), k2));
+      kp1_q  <= KpW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side10.p), k1));
+      kp2_q  <= KpW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side01.p), k2));
+      tsum_q <= TrkTsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side10.t), k2))
+              + TrkTsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side01.t), k1));
+      zsum_q <= TrkZsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side10.z), k2))
+              - TrkZsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side01.z), k1));
       kk_q   <= TrkKkW'(est_fit_side10.k) * TrkKkW'(est_fit_side01.k);
     end
   end
 
   // ===========================================================================
-  // Stage 2: slope numerator and denominator
+  // Shared multiplier
   // ===========================================================================
 
   logic signed [TrkNumW-1:0] num_q;
   logic signed [TrkDenW:0]   den_q;
-  logic signed [TrkDenW:0]   den_sum;
+  logic signed [MulAW-1:0]   mul_a;
+  logic signed [MulBW-1:0]   mul_b;
+  logic signed [ProdW-1:0]   prod_q;
 
-  assign den_sum = (TrkDenW + 1)'(k2) * (TrkDenW + 1)'(sxx1_q)
-                 + (TrkDenW + 1)'(k1) * (TrkDenW + 1)'(sxx2_q);
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    case (step)
+      StepTz1: begin
+        mul_a = MulAW'(est_fit_side10.z);
+        mul_b = MulBW'(est_fit_side10.t);
+      end
+      StepTz2: begin
+        mul_a = MulAW'(est_fit_side01.z);
+        mul_b = MulBW'(est_fit_side01.t);
+      end
+      StepTt1: begin
+        mul_a = MulAW'(est_fit_side10.t);
+        mul_b = MulBW'(est_fit_side10.t);
+      end
+      StepTt2: begin
+        mul_a = MulAW'(est_fit_side01.t);
+        mul_b = MulBW'(est_fit_side01.t);
+      end
+      StepDdLo: begin
+        mul_a = MulAW'($signed({1'b0, num_q[NumLoW-1:0]}));
+        mul_b = MulBW'($signed({1'b0, kk_q}));
+      end
+      StepDdHi: begin
+        mul_a = MulAW'($signed(num_q[TrkNumW-1:NumLoW]));
+        mul_b = MulBW'($signed({1'b0, kk_q}));
+      end
+      StepTnLo: begin
+        mul_a = MulAW'(tsum_q);
+        mul_b = MulBW'($signed({1'b0, num_q[NumLoW-1:0]}));
+      end
+      StepTnHi: begin
+        mul_a = MulAW'(tsum_q);
+        mul_b = MulBW'($signed(num_q[TrkNumW-1:NumLoW]));
+      end
+      StepZdLo: begin
+        mul_a = zsum_q;
+        mul_b = MulBW'($signed({1'b0, den_q[DenLoW-1:0]}));
+      end
+      StepZdHi: begin
+        mul_a = zsum_q;
+        mul_b = MulBW'($signed(den_q[TrkDenW:DenLoW]));
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      num_q <= TrkNumW'(k1) * TrkNumW'(sxz2_q) - TrkNumW'(k2) * TrkNumW'(sxz1_q);
-      den_q <= den_sum;
+    if (active) begin
+      prod_q <= ProdW'(mul_a) * ProdW'(mul_b);
     end
   end
 
   // ===========================================================================
-  // Stage 3: partial products of the crossing, split for timing
+  // Centred sums, slope numerator and denominator
   // ===========================================================================
 
-  logic signed [ProdAW-1:0] prod_a_lo_q;
-  logic signed [ProdAW-1:0] prod_a_hi_q;
-  logic signed [ProdBW-1:0] prod_b_lo_q;
-  logic signed [ProdBW-1:0] prod_b_hi_q;
-  // Positive for every fit that is not degenerate
-  logic [TrkDivisorW-1:0]   dd_q;
-  logic                     degenerate_q;
+  logic signed [TrkSxzW-1:0] sxz1_q;
+  logic signed [TrkSxzW-1:0] sxz2_q;
+  logic signed [TrkSxxW-1:0] sxx1_q;
+  logic signed [TrkSxxW-1:0] sxx2_q;
+  logic                      degenerate_q;
 
   always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      prod_a_lo_q  <= ProdAW'(tsum_q) * $signed(ProdAW'(num_q[NumLoW-1:0]));
-      prod_a_hi_q  <= ProdAW'(tsum_q) * ProdAW'($signed(num_q[TrkNumW-1:NumLoW]));
-      prod_b_lo_q  <= ProdBW'(zsum_q) * $signed(ProdBW'(den_q[DenLoW-1:0]));
-      prod_b_hi_q  <= ProdBW'(zsum_q) * ProdBW'($signed(den_q[TrkDenW:DenLoW]));
-      dd_q         <= TrkDivisorW'(kk_q) * TrkDivisorW'(unsigned'(num_q));
-      degenerate_q <= (num_q <= 0) | (den_q == 0);
+    if (busy_q) begin
+      case (step_q)
+        StepTz1 + StepW'(1): sxz1_q <= TrkSxzW'(kp1_q) - TrkSxzW'(prod_q);
+        StepTz2 + StepW'(1): sxz2_q <= TrkSxzW'(kp2_q) - TrkSxzW'(prod_q);
+        StepTt1 + StepW'(1): begin
+          sxx1_q <= kq1_q - TrkSxxW'(prod_q);
+          num_q  <= TrkNumW'(nyl_trk_times_k(TrkTimesKW'(sxz2_q), k1))
+                  - TrkNumW'(nyl_trk_times_k(TrkTimesKW'(sxz1_q), k2));
+        end
+        StepTt2 + StepW'(1): sxx2_q <= kq2_q - TrkSxxW'(prod_q);
+        StepTt2 + StepW'(2): begin
+          den_q        <= (TrkDenW + 1)'(nyl_trk_times_k(TrkTimesKW'(sxx1_q), k2))
+                        + (TrkDenW + 1)'(nyl_trk_times_k(TrkTimesKW'(sxx2_q), k1));
+          degenerate_q <= (num_q <= 0);
+        end
+        StepTt2 + StepW'(3): degenerate_q <= degenerate_q | (den_q == 0);
+        default: ;
+      endcase
     end
   end
 
   // ===========================================================================
-  // Stages 4 to 7: dividend and divisor
+  // Divisor and dividend
   // ===========================================================================
 
-  logic signed [SumW-1:0]         sum_a_q;
-  logic signed [SumW-1:0]         sum_b_q;
-  logic signed [TrkDividendW-1:0] dividend_q;
-  logic [TrkDividendW-1:0]        magnitude_q;
-  logic                           negative_q;
-  logic [TrkDivisorW-1:0]         divisor_q;
-  logic [RemW-1:0]                rem_q;
+  logic signed [DdW-1:0]  dd_q;
+  logic signed [AccW-1:0] acc_q;
 
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      sum_a_q <= (SumW'(prod_a_hi_q) <<< NumLoW) + SumW'(prod_a_lo_q);
-      sum_b_q <= (SumW'(prod_b_hi_q) <<< DenLoW) + SumW'(prod_b_lo_q);
+    if (busy_q) begin
+      case (step_q)
+        StepDdLo + StepW'(1): dd_q <= DdW'(prod_q);
+        StepDdHi + StepW'(1): dd_q <= dd_q + (DdW'(prod_q) <<< NumLoW);
+        StepTnLo + StepW'(1): acc_q <= AccW'(prod_q);
+        StepTnHi + StepW'(1): acc_q <= acc_q + (AccW'(prod_q) <<< NumLoW);
+        StepZdLo + StepW'(1): acc_q <= acc_q + AccW'(prod_q);
+        StepZdHi + StepW'(1): acc_q <= acc_q + (AccW'(prod_q) <<< DenLoW);
+        default: ;
+      endcase
     end
-    if (valid_q[4]) begin
-      dividend_q <= (TrkDividendW'(sum_a_q) + TrkDividendW'(sum_b_q)) <<< 3;
-      divisor_q  <= dd_q;
-    end
-    if (valid_q[5]) begin
-      magnitude_q <= dividend_q < 0 ? -dividend_q : dividend_q;
-      negative_q  <= dividend_q < 0;
-    end
-    if (valid_q[6]) begin
-      rem_q <= {magnitude_q, 1'b0} + RemW'(divisor_q);
+  end
+
+  // 2 * |8 * acc| + dd, with the negation folded into the add
+  logic                negative;
+  logic [RemW-1:0]     magnitude_term;
+  logic [RemW-1:0]     dividend;
+  logic                negative_q;
+
+  assign negative       = acc_q[AccW-1];
+  assign magnitude_term = RemW'(unsigned'(negative ? ~acc_q : acc_q)) << 4;
+  assign dividend       = magnitude_term + RemW'(unsigned'(dd_q[TrkDivisorW-1:0]))
+                        + (negative ? RemW'(16) : RemW'(0));
+
+  always_ff @(posedge clk) begin
+    if (busy_q && step_q == StepDivide) begin
+      negative_q <= negative;
     end
   end
 
@@ -180,12 +242,16 @@ module nyl_trk_est_fit
   logic                div_done;
   logic [TrkQuotW-1:0] quotient;
 
-  nyl_trk_est_div u_div (
+  nyl_trk_est_div #(
+      .RemW (RemW),
+      .DivW (DivW),
+      .QuotW(TrkQuotW)
+  ) u_div (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fit_div_start   (valid_q[7] & ~est_fit_start),
-      .fit_div_dividend(rem_q),
-      .fit_div_divisor ({divisor_q, 1'b0}),
+      .fit_div_start   (busy_q & (step_q == StepDivide) & ~est_fit_start),
+      .fit_div_dividend(dividend),
+      .fit_div_divisor ({dd_q[TrkDivisorW-1:0], 1'b0}),
       .div_fit_done    (div_done),
       .div_fit_quotient(quotient)
   );
@@ -197,7 +263,7 @@ module nyl_trk_est_fit
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= div_done & ~est_fit_start & (valid_q == '0);
+      done_q <= div_done & ~active;
     end
   end
 

@@ -62,4 +62,16 @@ package nyl_trk_est_pkg;
     nyl_trk_z_t        z_b;
   } nyl_trk_est_sums_t;
 
+  // Product with a count of used sides, 0 to 7, as two adds
+  localparam int unsigned TrkTimesKW = 32;
+
+  function automatic logic signed [TrkTimesKW-1:0] nyl_trk_times_k(
+      logic signed [TrkTimesKW-1:0] value, logic [TrkKW-1:0] k);
+    logic signed [TrkTimesKW-1:0] sum;
+    sum = k[0] ? value : '0;
+    if (k[1]) sum = sum + (value <<< 1);
+    if (k[2]) sum = sum + (value <<< 2);
+    return sum;
+  endfunction
+
 endpackage
