@@ -94,11 +94,14 @@ module nyl_trk_ctx_checker
   // ===========================================================================
 
   // Checked from the second cycle of reset, because a simulation that starts
-  // in reset sees no reset edge and its flops take reset values at a clock
+  // in reset sees no reset edge and its flops take reset values at a clock.
+  // The history of $past starts at zero, which skips the first cycle.
+  /* verilator lint_off SYNCASYNCNET */  // reset sampled by this check only
   a_reset_outputs :
   assert property (@(posedge clk) rst_n || !$past(!rst_n) ||
                    (!lkp_ready && !lkp_rsp_valid && !ctx_est_rsp_valid && !ctx_regs_cmd_done &&
                     valid_q == '0 && !cmd_wait_q));
+  /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================
   // Held writes

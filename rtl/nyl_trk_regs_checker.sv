@@ -134,12 +134,15 @@ module nyl_trk_regs_checker
   // ===========================================================================
 
   // Checked from the second cycle of reset, because a simulation that starts
-  // in reset sees no reset edge and its flops take reset values at a clock
+  // in reset sees no reset edge and its flops take reset values at a clock.
+  // The history of $past starts at zero, which skips the first cycle.
+  /* verilator lint_off SYNCASYNCNET */  // reset sampled by this check only
   a_reset_outputs :
   assert property (@(posedge clk) rst_n || !$past(!rst_n) ||
                    (!pready && !pslverr && !irq && !regs_hist_offer_valid && !regs_units_abort &&
                     regs_est_cpl_room && !regs_ctx_cmd_valid && job_count == '0 &&
                     cpl_count_q == '0 && cpl_reserved_q == '0 && err_q == '0 && !ctx_busy_q));
+  /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================
   // APB timing
