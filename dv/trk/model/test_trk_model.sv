@@ -703,6 +703,64 @@ module test_trk_model;
   endtask
 
   // ===========================================================================
+  // Frame to lookup
+  // ===========================================================================
+
+  // The hard example of the algorithm specification as a frame of 128
+  // columns: cells 0 to 16267 store 1, and 41 of them (cells 0 to 40) read
+  // above the hard level. Of the cells storing 0, cells 16268 to 16276 read
+  // below it. The lookup after the update gives -14/16, which rounds to -1.
+  task automatic check_frame_to_lookup();
+    nyl_trk_engine_model engine;
+    nyl_trk_job_t job;
+    nyl_trk_beat_t beats[$];
+    nyl_trk_beat_t decoded;
+    nyl_trk_beat_t plane;
+    nyl_trk_page_t page;
+    nyl_trk_cpl_t cpl;
+    nyl_trk_dac_t offset;
+    bit error;
+    int position;
+
+    for (int col = 0; col < 128; col++) begin
+      decoded = '0;
+      plane = '0;
+      for (int lane = 0; lane < TrkLanes; lane++) begin
+        position = col * TrkLanes + lane;
+        decoded[lane] = position < 16268;
+        plane[lane] = (position >= 41 && position < 16268) ||
+                      (position >= 16268 && position < 16277);
+      end
+      beats.push_back(decoded);
+      beats.push_back(plane);
+    end
+
+    engine = new();
+    engine.context_write(7, example_context(-40));
+    job = make_job(1, 128, -3);
+    job.ctx = 8'd7;
+    check(engine.submit(job, 8'd200) == TrkSubmitAccepted, "frame example submit");
+    page = nyl_trk_count(job, beats);
+    check(page.n0 == 16500 && page.n1 == 16268 && page.e10[3] == 9 && page.e01[3] == 41,
+          "frame example counts");
+    engine.frame(TrkFrameCounted, page);
+    check(engine.complete(cpl), "frame example completes");
+    check_record("frame example", cpl, TrkUpdated, 9, 41, 59, -14);
+    check(engine.words[7].offset == -12'sd14 && engine.words[7].pages == 14'd6,
+          "frame example context written");
+    engine.lookup(7, offset, error);
+    check(!error && offset == -8'sd1, "frame example lookup");
+
+    // Counts of a short frame passed as counted still end INPUT_ERROR
+    check(engine.submit(job, 8'd201) == TrkSubmitAccepted, "short frame submit");
+    void'(beats.pop_back());
+    engine.frame(TrkFrameCounted, nyl_trk_count(job, beats));
+    check(engine.complete(cpl), "short frame completes");
+    check_record("short frame", cpl, TrkInputError, 0, 0, 0, 0);
+    check(engine.words[7].offset == -12'sd14, "short frame leaves the context");
+  endtask
+
+  // ===========================================================================
   // Update at every gain shift
   // ===========================================================================
 
@@ -778,6 +836,7 @@ module test_trk_model;
     check_examples();
     check_cases();
     check_update();
+    check_frame_to_lookup();
     if (errors != 0) $fatal(1, "test_trk_model: %0d of %0d checks failed", errors, checks);
     $display("test_trk_model: %0d checks passed", checks);
     $finish;
