@@ -100,6 +100,8 @@ Hand-worked pages                 Context sigma at two sigmas, a degenerate fit,
                                   one-sided pages, saturated estimates, status order, page count
 Update                            Every gain shift with positive and negative differences and
                                   half-way ties, the step limit, the upper and lower limits
+Frame to lookup                   The hard example built as a 128-column frame, counted, retired
+                                  through the engine and looked up, and a short frame after it
 ================================  ================================================================
 
 2. Page model and tracking measurement
