@@ -35,9 +35,11 @@ module nyl_trk_hist
   localparam int unsigned GapCycles = 2;
   localparam int unsigned GapW = $clog2(GapCycles + 1);
 
-  // Pages between the end of their job and the estimator
+  // Pages between the end of their job and the estimator, and the most of
+  // them with which a new job is taken
   localparam int unsigned DrainDepth = 2;
   localparam int unsigned HeldW = 2;
+  localparam int unsigned HeldTakeMax = 1;
 
   typedef enum logic [1:0] {
     FrameIdle    = 2'd0,
@@ -83,7 +85,7 @@ module nyl_trk_hist
   // An aborted job offered between frames is taken without a frame, under
   // the same spacing and page room as a frame
   assign aborted_take  = frame_idle && !beat_accept && regs_hist_offer_valid
-                      && regs_hist_offer.aborted && gap_q == '0 && held_q < HeldW'(DrainDepth);
+                      && regs_hist_offer.aborted && gap_q == '0 && held_q <= HeldW'(HeldTakeMax);
 
   assign take = frame_take || aborted_take;
   assign take_aborted = regs_hist_offer.aborted || regs_units_abort;
@@ -354,7 +356,7 @@ module nyl_trk_hist
       gap_q <= gap_d;
       tready_q <= frame_state_d != FrameIdle
                || regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort
-                  && gap_d == '0 && held_d < HeldW'(DrainDepth);
+                  && gap_d == '0 && held_d <= HeldW'(HeldTakeMax);
     end
   end
 
