@@ -73,6 +73,8 @@ class nyl_trk_apb_bfm;
       @(posedge vif.clk);
       if (vif.pready === 1'b1) break;
       waits++;
+      if (waits == 100) note($sformatf("APB %s of 0x%03h still waiting for pready",
+                                       write ? "write" : "read", addr));
     end
     if (reset_cycles == resets && waits != 1)
       fail($sformatf("APB 0x%03h: %0d wait states, expected exactly one", addr, waits));

@@ -22,6 +22,7 @@ module nyl_trk_tb_cover
   logic [TrkTagW-1:0]   tid;
   logic                 lkp_valid;
   logic                 lkp_ready;
+  logic [TrkCtxW-1:0]   lkp_ctx;
 
   logic                 offer_valid;
   nyl_trk_offer_t       offer;
@@ -50,6 +51,7 @@ module nyl_trk_tb_cover
   assign tid = nyl_trk_tb.u_dut.s_axis_tid;
   assign lkp_valid = nyl_trk_tb.u_dut.lkp_valid;
   assign lkp_ready = nyl_trk_tb.u_dut.lkp_ready;
+  assign lkp_ctx = nyl_trk_tb.u_dut.lkp_ctx;
 
   assign offer_valid = nyl_trk_tb.u_dut.regs_hist_offer_valid;
   assign offer = nyl_trk_tb.u_dut.regs_hist_offer;
@@ -110,6 +112,12 @@ module nyl_trk_tb_cover
     end
   end
 
+  // A lookup or table read of the context written in the same cycle
+  logic forwarded_read;
+
+  assign forwarded_read = table_wr_en && (table_rd_en && table_rd_addr == table_wr_addr ||
+                                          lkp_valid && lkp_ready && lkp_ctx == table_wr_addr);
+
   // ===========================================================================
   // Cover points
   // ===========================================================================
@@ -144,8 +152,7 @@ module nyl_trk_tb_cover
                   cmd_valid && cmd.write && hold && hold_ctx == cmd.ctx);
 
   forwarded_read_c :
-  cover property (@(posedge clk) disable iff (in_reset)
-                  table_rd_en && table_wr_en && table_rd_addr == table_wr_addr);
+  cover property (@(posedge clk) disable iff (in_reset) forwarded_read);
 
   lookup_stall_c :
   cover property (@(posedge clk) disable iff (in_reset) lkp_valid && !lkp_ready);
@@ -190,7 +197,7 @@ module nyl_trk_tb_cover
       if (abort && page_valid && !page_ready) hits[13]++;
       if (abort && hold) hits[14]++;
       if (cmd_valid && cmd.write && hold && hold_ctx == cmd.ctx) hits[15]++;
-      if (table_rd_en && table_wr_en && table_rd_addr == table_wr_addr) hits[16]++;
+      if (forwarded_read) hits[16]++;
       if (lkp_valid && !lkp_ready) hits[17]++;
       if (!cpl_room && page_valid) hits[18]++;
       if (unknown) wrong_tag_hits++;

@@ -395,24 +395,30 @@ class nyl_trk_env;
   // An abort spares a job only when its context write was issued before or
   // in the abort cycle, or its record was pushed by then
   function void check_abort_outcome(nyl_trk_tb_job item, nyl_trk_cpl_t got);
+    longint unsigned push_cycle;
+    longint unsigned write_cycle;
     bit pushed;
     bit written;
-    pushed = 1'b0;
-    written = 1'b0;
+    push_cycle = 0;
+    write_cycle = 0;
     foreach (push_log[index])
-    if (push_log[index].tag == item.job.tag && push_log[index].cycle <= item.abort_cycle &&
-        push_log[index].cycle >= item.submit_cycle)
-      pushed = 1'b1;
+    if (push_log[index].tag == item.job.tag && push_log[index].cycle >= item.submit_cycle &&
+        push_cycle == 0)
+      push_cycle = push_log[index].cycle;
     foreach (est_write_log[index])
-    if (est_write_log[index].ctx == item.job.ctx && est_write_log[index].cycle <= item.abort_cycle &&
-        est_write_log[index].cycle >= item.submit_cycle && !pushed)
-      written = 1'b1;
+    if (est_write_log[index].ctx == item.job.ctx && est_write_log[index].cycle >= item.submit_cycle &&
+        (push_cycle == 0 || est_write_log[index].cycle <= push_cycle) && write_cycle == 0)
+      write_cycle = est_write_log[index].cycle;
+    pushed = push_cycle != 0 && push_cycle <= item.abort_cycle;
+    written = write_cycle != 0 && write_cycle <= item.abort_cycle;
     if (got.status == TrkAborted && (pushed || written))
-      fail($sformatf("tag %0d ABORTED although its %s came before the abort in cycle %0d",
-                     item.job.tag, pushed ? "record push" : "context write", item.abort_cycle));
+      fail($sformatf("tag %0d ABORTED although its %s came in cycle %0d, abort in cycle %0d",
+                     item.job.tag, pushed ? "record push" : "context write",
+                     pushed ? push_cycle : write_cycle, item.abort_cycle));
     if (got.status != TrkAborted && !pushed && !written)
-      fail($sformatf("tag %0d ends %s although neither its write nor its push came by cycle %0d",
-                     item.job.tag, StatusNames[got.status], item.abort_cycle));
+      fail($sformatf("tag %0d ends %s with the abort in cycle %0d, write in cycle %0d, push in cycle %0d",
+                     item.job.tag, StatusNames[got.status], item.abort_cycle, write_cycle,
+                     push_cycle));
   endfunction
 
   // Pop every record of the outstanding jobs

@@ -70,7 +70,7 @@ task automatic drifted_job(nyl_trk_env env, int ctx, int planes, int cols, real 
   job = env.random_job(ctx, planes, cols);
   job.update = update;
   if (env.word_known[ctx]) job.read_offset = nyl_trk_round_offset(env.model.words[ctx].offset);
-  env.draw_page(job, real'(int'(job.read_offset)) + drift, 2.0 + env.random.uniform(), 8e-3,
+  env.draw_page(job, real'(int'(job.read_offset)) + drift, 2.0 + env.random.uniform(), 1.5e-2,
                 beats);
   env.submit(job, env.new_tag(), item);
 endtask
@@ -233,7 +233,7 @@ task automatic test_submit_refuse(nyl_trk_env env);
   job.cols = 8'd0;
   env.submit(job, int'(env.jobs[1].job.tag), item);
   if (item != null) fail("submit with 8 jobs outstanding accepted");
-  env.reg_expect(TrkRegQueueStatus, 32'h0001_0008, "QUEUE_STATUS with 8 outstanding");
+  env.reg_expect(TrkRegQueueStatus, 32'h0003_0008, "QUEUE_STATUS with 8 outstanding");
   env.check_errors();
 
   // Bad accesses

@@ -26,7 +26,7 @@ task automatic abort_case(nyl_trk_env env, int variant, bit update, int offset,
 
   fill_completions(env, 15, TrkCplDepth - 1);
   drift = (1.5 + 4.0 * env.random.uniform()) * (($urandom_range(1) == 0) ? 1.0 : -1.0);
-  drifted_job(env, 1, 3, 4, drift, update, job, job_beats);
+  drifted_job(env, 1, 3, 12, drift, update, job, job_beats);
   drifted_job(env, 2, 3, 2, 2.0, 1'b1, next, next_beats);
   drifted_job(env, 3, 1, 1, 2.0, 1'b1, last, last_beats);
 
@@ -43,7 +43,7 @@ task automatic abort_case(nyl_trk_env env, int variant, bit update, int offset,
   // The frame is counted at one beat a cycle, so its TLAST cycle is known
   while (frame.accepted == 0) @(posedge env.ctrl.clk);
   reference = frame.first_cycle + frame.beats.size() - 1;
-  env.abort(reference + offset);
+  env.abort(longint'(reference) + longint'(offset));
   late = 1'b0;
   foreach (push_log[index])
   if (push_log[index].tag == job.job.tag && push_log[index].cycle >= job.submit_cycle &&
@@ -167,7 +167,7 @@ task automatic write_case(nyl_trk_env env, int kind, int ctx, int offset, output
 
   if (kind == 3) env.corrupt(ctx, $urandom_range(0, TrkCtxWordW));
   fill_completions(env, 15, TrkCplDepth - 1);
-  drifted_job(env, ctx, $urandom_range(1, 3), 4, 2.0 + 3.0 * env.random.uniform(), kind != 1,
+  drifted_job(env, ctx, $urandom_range(1, 3), 8, 2.0 + 3.0 * env.random.uniform(), kind != 1,
               job, job_beats);
   drifted_job(env, ctx, 1, 2, 1.0, 1'b1, next, next_beats);
   word = env.random_context();
@@ -185,7 +185,8 @@ task automatic write_case(nyl_trk_env env, int kind, int ctx, int offset, output
 
   // Write command, then a second command that may find the first in progress
   env.fw.get();
-  env.apb.write(TrkRegCtxCmd, {23'h0, 1'b1, 8'(ctx)}, refused, 4'hF, reference + offset);
+  env.apb.write(TrkRegCtxCmd, {23'h0, 1'b1, 8'(ctx)}, refused, 4'hF,
+                longint'(reference) + longint'(offset));
   command_cycle = env.apb.access_cycle;
   if (refused) fail("context write refused with no command in progress");
   env.ctx_command(ctx, 1'b0, '0, 2, 0, refused);

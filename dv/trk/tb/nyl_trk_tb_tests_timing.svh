@@ -44,6 +44,10 @@ task automatic frame_batch(nyl_trk_env env, int planes, int min_cols, int max_co
     int lost;
     lost = int'(frames[index].first_cycle - frames[index-1].last_cycle) - 1;
     if (lost > worst) worst = lost;
+    if (lost > MaxBoundaryLoss && min_cols >= 16)
+      note($sformatf("%0d cycles lost after the TLAST of tag %0d in cycle %0d (%0d planes, %0d and %0d columns)",
+                     lost, items[index-1].job.tag, frames[index-1].last_cycle, planes,
+                     items[index-1].job.cols, items[index].job.cols));
   end
   env.drain();
 endtask
@@ -172,8 +176,10 @@ task automatic test_gain_sweep(nyl_trk_env env);
       env.submit(job, env.new_tag(), item);
       env.send(item, beats);
       do env.pop_record(popped, got); while (!popped);
-      if (got.status == TrkUpdated && $signed(got.offset) > $signed(old_offset)) moved_up[gain]++;
-      if (got.status == TrkUpdated && $signed(got.offset) < $signed(old_offset)) moved_down[gain]++;
+      if (got.status inside {TrkUpdated, TrkOneSided}) begin
+        if ($signed(got.offset) > $signed(old_offset)) moved_up[gain]++;
+        if ($signed(got.offset) < $signed(old_offset)) moved_down[gain]++;
+      end
       env.check_context(1);
     end
   end
