@@ -272,11 +272,9 @@ lies above its upper limit is set to its lower limit. Adding half before the
 shift rounds the step to nearest with a half rounded up, so that small
 differences move the offset up and down alike.
 
-The write stores new as the offset and ``pages + 1`` as the page count,
-saturating at 16,383, and keeps every other field. The record of the page
-carries E as ``estimate`` and new as ``offset``. A NO_UPDATE record carries
-E and the offset as read. A page that is one-sided carries the one-sided E
-also when its status is NO_UPDATE.
+The context write stores new as the tracked offset. The record's
+``estimate`` is E, which for a one-sided page is the one-sided E of
+section 5.4, also when the status is NO_UPDATE.
 
 7. Timing
 =========
