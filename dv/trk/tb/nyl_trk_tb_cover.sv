@@ -23,6 +23,11 @@ module nyl_trk_tb_cover
   logic                 lkp_valid;
   logic                 lkp_ready;
   logic [TrkCtxW-1:0]   lkp_ctx;
+  logic                 psel;
+  logic                 penable;
+  logic                 pwrite;
+  logic                 pready;
+  logic [TrkApbAddrW-1:0] paddr;
 
   logic                 offer_valid;
   nyl_trk_offer_t       offer;
@@ -52,6 +57,11 @@ module nyl_trk_tb_cover
   assign lkp_valid = nyl_trk_tb.u_dut.lkp_valid;
   assign lkp_ready = nyl_trk_tb.u_dut.lkp_ready;
   assign lkp_ctx = nyl_trk_tb.u_dut.lkp_ctx;
+  assign psel = nyl_trk_tb.u_dut.psel;
+  assign penable = nyl_trk_tb.u_dut.penable;
+  assign pwrite = nyl_trk_tb.u_dut.pwrite;
+  assign pready = nyl_trk_tb.u_dut.pready;
+  assign paddr = nyl_trk_tb.u_dut.paddr;
 
   assign offer_valid = nyl_trk_tb.u_dut.regs_hist_offer_valid;
   assign offer = nyl_trk_tb.u_dut.regs_hist_offer;
@@ -114,6 +124,10 @@ module nyl_trk_tb_cover
 
   // A lookup or table read of the context written in the same cycle
   logic forwarded_read;
+  logic pop_access;
+
+  // First access cycle, the one with pready low
+  assign pop_access = psel && penable && !pready && pwrite && paddr == TrkRegCplPop;
 
   assign forwarded_read = table_wr_en && (table_rd_en && table_rd_addr == table_wr_addr ||
                                           lkp_valid && lkp_ready && lkp_ctx == table_wr_addr);
@@ -160,6 +174,10 @@ module nyl_trk_tb_cover
   completion_full_c :
   cover property (@(posedge clk) disable iff (in_reset) !cpl_room && page_valid);
 
+  // Pop whose checks fall in the cycle of a push
+  pop_push_c :
+  cover property (@(posedge clk) disable iff (in_reset) pop_access && cpl_valid);
+
   wrong_tag_c :
   cover property (@(posedge clk) disable iff (in_reset) unknown);
 
@@ -184,6 +202,7 @@ module nyl_trk_tb_cover
       "held_write", "forwarded_read", "lookup_stall", "completion_full"
   };
   int hits[Points];
+  int pop_push_hits;
   int wrong_tag_hits;
   int short_frame_hits;
   int long_frame_hits;
@@ -200,6 +219,7 @@ module nyl_trk_tb_cover
       if (forwarded_read) hits[16]++;
       if (lkp_valid && !lkp_ready) hits[17]++;
       if (!cpl_room && page_valid) hits[18]++;
+      if (pop_access && cpl_valid) pop_push_hits++;
       if (unknown) wrong_tag_hits++;
       if (short_frame) short_frame_hits++;
       if (long_frame) long_frame_hits++;
@@ -211,8 +231,8 @@ module nyl_trk_tb_cover
     text = "COVER";
     for (int point = 0; point < Points; point++)
     text = {text, $sformatf(" %s=%0d", PointNames[point], hits[point])};
-    text = {text, $sformatf(" wrong_tag=%0d short_frame=%0d long_frame=%0d", wrong_tag_hits,
-                            short_frame_hits, long_frame_hits)};
+    text = {text, $sformatf(" pop_push=%0d wrong_tag=%0d short_frame=%0d long_frame=%0d",
+                            pop_push_hits, wrong_tag_hits, short_frame_hits, long_frame_hits)};
     $display("%s", text);
   end
 

@@ -185,7 +185,9 @@ class nyl_trk_env;
     real one_mean;
     nyl_trk_page_model::place(spread, optimum, error_rate, zero_mean, one_mean);
     pages.set(zero_mean, one_mean, spread);
-    pages.ones_fraction = 0.35 + 0.3 * random.uniform();
+    // Mostly balanced pages, some skewed toward zeros or ones
+    if (random.uniform() < 0.8) pages.ones_fraction = 0.35 + 0.3 * random.uniform();
+    else pages.ones_fraction = 0.05 + 0.9 * random.uniform();
     pages.read(job, beats);
   endfunction
 
@@ -480,7 +482,10 @@ class nyl_trk_env;
     apb.write(TrkRegCtxCmd, {23'h0, write, 8'(ctx)}, slverr, 4'hF, at);
     if (refusal != 2 && slverr !== 1'(refusal))
       fail($sformatf("CTX_CMD of context %0d: pslverr %0b, expected %0b", ctx, slverr, refusal));
-    if (slverr) model.errors[TrkErrCtxBusy] = 1'b1;
+    if (slverr) begin
+      model.errors[TrkErrCtxBusy] = 1'b1;
+      ctx_busy_refusals++;
+    end
     refused = slverr;
   endtask
 

@@ -129,8 +129,7 @@ package nyl_trk_tb_pkg;
 
   fault_t fault_requests[$];
 
-  // Test plan events counted by the tests
-  int cover_abort_phase[4];
+  int ctx_busy_refusals;
 
   function automatic void lookups_on(int percent, int first = 0, int last = TrkContexts - 1);
     lkp_contexts.delete();

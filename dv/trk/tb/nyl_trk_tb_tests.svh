@@ -360,7 +360,7 @@ endtask
 // =============================================================================
 
 task automatic test_reset(nyl_trk_env env);
-  lookups_on(50, 0, 7);
+  lookups_on(100, 0, 7);
   init_contexts(env, 0, 7);
   for (int round = 0; round < env.count(4); round++) begin
     nyl_trk_job_t job;
@@ -370,6 +370,7 @@ task automatic test_reset(nyl_trk_env env);
     bit [31:0] value;
     bit slverr;
     int tag;
+    longint unsigned reset_release;
 
     // Traffic, then reset at a random point
     fork
@@ -396,6 +397,7 @@ task automatic test_reset(nyl_trk_env env);
     env.wait_cycles($urandom_range(1, 4));
     #0.9;
     env.ctrl.rst_n <= 1'b1;
+    reset_release = cycle;
 
     // The table memory keeps its words
     for (int ctx = 0; ctx < TrkContexts; ctx++) begin
@@ -412,13 +414,14 @@ task automatic test_reset(nyl_trk_env env);
     frame.fill(tag, beats);
     frame.no_gaps = 1'b1;
     env.source.push(frame);
-    fork
-      begin
-        env.apb.read(TrkRegId, value, slverr);
-        if (value !== TrkIdValue || slverr)
-          fail($sformatf("ID read across reset gave 0x%08h, pslverr %0b", value, slverr));
-      end
-    join
+    env.apb.idle_max = 0;
+    env.apb.read(TrkRegId, value, slverr);
+    if (value !== TrkIdValue || slverr)
+      fail($sformatf("ID read across reset gave 0x%08h, pslverr %0b", value, slverr));
+    env.apb.idle_max = 2;
+    if (env.apb.setup_cycle > reset_release + 1)
+      fail($sformatf("ID read set up in cycle %0d, not the first after reset in cycle %0d",
+                     env.apb.setup_cycle, reset_release));
     env.reg_expect(TrkRegErrStatus, 32'h0, "ERR_STATUS after reset");
     env.reg_expect(TrkRegQueueStatus, 32'h0002_0000, "QUEUE_STATUS after reset");
     env.reg_expect(TrkRegIrqEnable, 32'h0, "IRQ_ENABLE after reset");

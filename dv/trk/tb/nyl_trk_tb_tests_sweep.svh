@@ -274,4 +274,6 @@ task automatic test_write_sweep(nyl_trk_env env);
     note($sformatf("write sweep kind %0d: offsets up to %0d", kind, offset - 1));
     if (late_runs < 3) fail("write sweep ended before the job's record came ahead of the write");
   end
+  note($sformatf("%0d context commands refused with CTX_BUSY", ctx_busy_refusals));
+  if (ctx_busy_refusals == 0) fail("no context command found another in progress");
 endtask
