@@ -469,16 +469,16 @@ field.
 6.3 Abort outcomes
 ------------------
 
-The abort takes effect in the second access cycle of the ``ABORT`` write, in
-which ``pready`` is high, the abort cycle. Every job that is outstanding in
-that cycle ends ABORTED, except a job whose context write was issued before
-or in the abort cycle, which completes with its own status. An ABORTED job
-writes no context. The records of aborted jobs are pushed in order, each when
-the completion queue has room. Records already in the completion queue keep
-their status. A frame that is being counted in the abort cycle is discarded
-up to and including its TLAST beat, with ``s_axis_tready`` high, also when no
-job is left to offer. A job submitted after the abort cycle is not aborted,
-and the first frame after the discarded one is matched to it as usual.
+The abort takes effect in the access cycle of the ``ABORT`` write, the abort
+cycle. Every job that is outstanding in that cycle ends ABORTED, except a job
+whose context write was issued before or in the abort cycle, which completes
+with its own status. An ABORTED job writes no context. The records of aborted
+jobs are pushed in order, each when the completion queue has room. Records
+already in the completion queue keep their status. A frame that is being
+counted in the abort cycle is discarded up to and including its TLAST beat,
+with ``s_axis_tready`` high, also when no job is left to offer. A job
+submitted after the abort cycle is not aborted, and the first frame after
+the discarded one is matched to it as usual.
 
 6.4 Context ownership
 ---------------------
@@ -497,8 +497,7 @@ for the estimator, one per cycle in which the estimator does not write.
 
 Where two requests meet on one resource, the outcome is given in the table
 below. For an APB request, the cycle is the first cycle of its access phase,
-in which its checks and side effects take place, and for an abort it is the
-abort cycle of section 6.3.
+in which its checks and side effects take place.
 
 =================================================================  ==========================================================
 Requests                                                           Outcome
