@@ -235,7 +235,6 @@ module nyl_trk_regs
   logic write_job_soft0;
   logic write_job_soft1;
   logic write_submit;
-  logic write_abort;
   logic write_pop;
   logic write_irq_enable;
   logic write_err_status;
@@ -248,7 +247,6 @@ module nyl_trk_regs
   assign write_job_soft0  = reg_write && apb_sel == SelJobSoft0;
   assign write_job_soft1  = reg_write && apb_sel == SelJobSoft1;
   assign write_submit     = reg_write && apb_sel == SelSubmit;
-  assign write_abort      = reg_write && apb_sel == SelAbort;
   assign write_pop        = reg_write && apb_sel == SelCplPop;
   assign write_irq_enable = reg_write && apb_sel == SelIrqEnable;
   assign write_err_status = reg_write && apb_sel == SelErrStatus;
@@ -336,12 +334,17 @@ module nyl_trk_regs
   logic                              job_take;
   logic                              job_push;
   logic                              abort_q;
+  logic                              setup_abort;
   logic                              offer_valid_q;
   nyl_trk_offer_t                    offer_q;
 
-  assign job_take   = hist_regs_offer_take;
-  assign job_push   = est_regs_cpl_valid;
-  assign job_count  = job_tail_q - job_head_q;
+  // The abort has no refusal, so it is decoded in the setup phase and its
+  // flop marks the first access cycle, the abort cycle
+  assign setup_abort = apb_start & pwrite & (apb_sel == SelAbort) & (pstrb == '1);
+
+  assign job_take = hist_regs_offer_take;
+  assign job_push = est_regs_cpl_valid;
+  assign job_count = job_tail_q - job_head_q;
   assign job_queued = job_tail_q - job_offer_q;
 
   // Distances from head and offer are taken modulo the depth before the
@@ -387,7 +390,7 @@ module nyl_trk_regs
       job_offer_q     <= job_offer_d;
       job_tail_q      <= job_tail_d;
       job_aborted_q   <= job_aborted_d;
-      abort_q         <= write_abort;
+      abort_q         <= setup_abort;
       offer_valid_q   <= job_offer_d != job_tail_d;
       offer_q.job     <= job_d[job_offer_d[TrkQueueW-1:0]];
       offer_q.aborted <= job_aborted_d[job_offer_d[TrkQueueW-1:0]];

@@ -6,53 +6,53 @@
 module nyl_trk_regs_checker
   import nyl_trk_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
+    input logic                                 clk,
+    input logic                                 rst_n,
     // APB4
-    input logic                                psel,
-    input logic                                penable,
-    input logic                                pwrite,
-    input logic             [ TrkApbAddrW-1:0] paddr,
-    input logic             [ TrkApbDataW-1:0] pwdata,
-    input logic                                pready,
-    input logic                                pslverr,
-    input logic                                irq,
+    input logic                                 psel,
+    input logic                                 penable,
+    input logic                                 pwrite,
+    input logic             [  TrkApbAddrW-1:0] paddr,
+    input logic             [  TrkApbDataW-1:0] pwdata,
+    input logic             [TrkApbDataW/8-1:0] pstrb,
+    input logic                                 pready,
+    input logic                                 pslverr,
+    input logic                                 irq,
     // Unit ports
-    input logic                                regs_hist_offer_valid,
-    input nyl_trk_offer_t                      regs_hist_offer,
-    input logic                                hist_regs_offer_take,
-    input logic                                regs_units_abort,
-    input logic                                regs_est_cpl_room,
-    input logic                                est_regs_cpl_reserve,
-    input logic                                est_regs_cpl_valid,
-    input logic             [     TrkTagW-1:0] est_regs_cpl_tag,
-    input logic             [     TrkCtxW-1:0] est_regs_cpl_ctx,
-    input logic                                regs_ctx_cmd_valid,
-    input nyl_trk_ctx_cmd_t                    regs_ctx_cmd,
-    input logic                                ctx_regs_cmd_done,
+    input logic                                 regs_hist_offer_valid,
+    input nyl_trk_offer_t                       regs_hist_offer,
+    input logic                                 hist_regs_offer_take,
+    input logic                                 regs_units_abort,
+    input logic                                 regs_est_cpl_room,
+    input logic                                 est_regs_cpl_reserve,
+    input logic                                 est_regs_cpl_valid,
+    input logic             [      TrkTagW-1:0] est_regs_cpl_tag,
+    input logic             [      TrkCtxW-1:0] est_regs_cpl_ctx,
+    input logic                                 regs_ctx_cmd_valid,
+    input nyl_trk_ctx_cmd_t                     regs_ctx_cmd,
+    input logic                                 ctx_regs_cmd_done,
     // APB phases
-    input logic                                apb_start,
-    input logic                                apb_access,
-    input logic                                apb_error,
-    input logic                                submit_ok,
-    input logic                                pop_ok,
-    input logic                                write_abort,
-    input logic                                write_err_status,
+    input logic                                 apb_start,
+    input logic                                 apb_access,
+    input logic                                 apb_error,
+    input logic                                 submit_ok,
+    input logic                                 pop_ok,
+    input logic                                 write_err_status,
     // Job queue
-    input nyl_trk_job_t                        job_q                [TrkJobDepth],
-    input logic             [ TrkJobDepth-1:0] job_aborted_q,
-    input logic             [ TrkJobDepth-1:0] job_outstanding,
-    input logic             [ TrkJobDepth-1:0] job_untaken,
-    input logic             [TrkQueueCntW-1:0] job_head_q,
-    input logic             [TrkQueueCntW-1:0] job_offer_q,
-    input logic             [TrkQueueCntW-1:0] job_tail_q,
+    input nyl_trk_job_t                         job_q                [TrkJobDepth],
+    input logic             [  TrkJobDepth-1:0] job_aborted_q,
+    input logic             [  TrkJobDepth-1:0] job_outstanding,
+    input logic             [  TrkJobDepth-1:0] job_untaken,
+    input logic             [ TrkQueueCntW-1:0] job_head_q,
+    input logic             [ TrkQueueCntW-1:0] job_offer_q,
+    input logic             [ TrkQueueCntW-1:0] job_tail_q,
     // Completion queue, errors and commands
-    input logic             [TrkQueueCntW-1:0] cpl_count_q,
-    input logic             [TrkQueueCntW-1:0] cpl_reserved_q,
-    input logic                                ctx_busy_q,
-    input logic             [   TrkNumErr-1:0] err_q,
-    input logic             [   TrkNumIrq-1:0] irq_status,
-    input logic             [   TrkNumIrq-1:0] irq_enable_q
+    input logic             [ TrkQueueCntW-1:0] cpl_count_q,
+    input logic             [ TrkQueueCntW-1:0] cpl_reserved_q,
+    input logic                                 ctx_busy_q,
+    input logic             [    TrkNumErr-1:0] err_q,
+    input logic             [    TrkNumIrq-1:0] irq_status,
+    input logic             [    TrkNumIrq-1:0] irq_enable_q
 );
 
   localparam logic [TrkQueueCntW-1:0] JobFull = TrkQueueCntW'(TrkJobDepth);
@@ -74,27 +74,29 @@ module nyl_trk_regs_checker
   // History
   // ===========================================================================
 
-  logic                                apb_access_q;
-  logic                                write_abort_q;
-  logic                                apb_error_q;
-  logic                                abort_q;
-  logic                                offer_held_q;
-  nyl_trk_offer_t                      offer_q;
-  logic             [TrkQueueCntW-1:0] head_q;
-  logic             [TrkQueueCntW-1:0] tail_q;
-  logic                                push_q;
-  logic                                submit_q;
-  logic             [ TrkJobDepth-1:0] untaken_q;
-  logic             [ TrkJobDepth-1:0] aborted_q;
-  logic                                busy_held_q;
-  nyl_trk_ctx_cmd_t                    cmd_q;
-  logic             [   TrkNumErr-1:0] err_prev_q;
-  logic                                err_clear_q;
+  logic                                                       apb_access_q;
+  logic                                                       apb_setup_q;
+  logic             [TrkApbAddrW+TrkApbDataW+TrkApbDataW/8:0] apb_request_q;
+  logic                                                       apb_error_q;
+  logic                                                       abort_q;
+  logic                                                       offer_held_q;
+  nyl_trk_offer_t                                             offer_q;
+  logic             [                       TrkQueueCntW-1:0] head_q;
+  logic             [                       TrkQueueCntW-1:0] tail_q;
+  logic                                                       push_q;
+  logic                                                       submit_q;
+  logic             [                        TrkJobDepth-1:0] untaken_q;
+  logic             [                        TrkJobDepth-1:0] aborted_q;
+  logic                                                       busy_held_q;
+  nyl_trk_ctx_cmd_t                                           cmd_q;
+  logic             [                          TrkNumErr-1:0] err_prev_q;
+  logic                                                       err_clear_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_access_q  <= 1'b0;
-      write_abort_q <= 1'b0;
+      apb_setup_q   <= 1'b0;
+      apb_request_q <= '0;
       apb_error_q   <= 1'b0;
       abort_q       <= 1'b0;
       offer_held_q  <= 1'b0;
@@ -111,7 +113,8 @@ module nyl_trk_regs_checker
       err_clear_q   <= 1'b0;
     end else begin
       apb_access_q  <= apb_access;
-      write_abort_q <= write_abort;
+      apb_setup_q   <= apb_start;
+      apb_request_q <= {paddr, pwrite, pwdata, pstrb};
       apb_error_q   <= apb_error;
       abort_q       <= regs_units_abort;
       offer_held_q  <= regs_hist_offer_valid & ~hist_regs_offer_take;
@@ -138,10 +141,11 @@ module nyl_trk_regs_checker
   // The history of $past starts at zero, which skips the first cycle.
   /* verilator lint_off SYNCASYNCNET */  // reset sampled by this check only
   a_reset_outputs :
-  assert property (@(posedge clk) rst_n || !$past(!rst_n) ||
-                   (!pready && !pslverr && !irq && !regs_hist_offer_valid && !regs_units_abort &&
-                    regs_est_cpl_room && !regs_ctx_cmd_valid && job_count == '0 &&
-                    cpl_count_q == '0 && cpl_reserved_q == '0 && err_q == '0 && !ctx_busy_q));
+  assert property (@(posedge clk) rst_n || !$past(
+      !rst_n
+  ) || (!pready && !pslverr && !irq && !regs_hist_offer_valid && !regs_units_abort &&
+        regs_est_cpl_room && !regs_ctx_cmd_valid && job_count == '0 && cpl_count_q == '0 &&
+        cpl_reserved_q == '0 && err_q == '0 && !ctx_busy_q));
   /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================
@@ -150,6 +154,12 @@ module nyl_trk_regs_checker
 
   // One wait state: setup, a first access cycle that acts and a second that
   // completes
+  // The master moves from setup to access and holds its request
+  a_apb_setup_to_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !apb_setup_q || (psel && penable &&
+                                    {paddr, pwrite, pwdata, pstrb} == apb_request_q));
+
   a_apb_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) pready == apb_access_q);
 
@@ -171,9 +181,10 @@ module nyl_trk_regs_checker
   a_pop_in_write :
   assert property (@(posedge clk) disable iff (!rst_n) !pop_ok || (apb_access && pwrite));
 
-  a_abort_pulse :
+  a_abort_in_first_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_units_abort == write_abort_q && (!regs_units_abort || pready));
+                   regs_units_abort == (apb_access && pwrite && paddr == TrkRegAbort &&
+                                        pstrb == '1));
 
   // ===========================================================================
   // Job queue
@@ -292,9 +303,6 @@ module nyl_trk_regs_checker
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable_q));
 
-  logic unused_apb;
-  assign unused_apb = ^{paddr, pwdata, apb_start};
-
 endmodule
 
 bind nyl_trk_regs nyl_trk_regs_checker u_checker (
@@ -305,6 +313,7 @@ bind nyl_trk_regs nyl_trk_regs_checker u_checker (
     .pwrite               (pwrite),
     .paddr                (paddr),
     .pwdata               (pwdata),
+    .pstrb                (pstrb),
     .pready               (pready),
     .pslverr              (pslverr),
     .irq                  (irq),
@@ -325,7 +334,6 @@ bind nyl_trk_regs nyl_trk_regs_checker u_checker (
     .apb_error            (apb_error),
     .submit_ok            (submit_ok),
     .pop_ok               (pop_ok),
-    .write_abort          (write_abort),
     .write_err_status     (write_err_status),
     .job_q                (job_q),
     .job_aborted_q        (job_aborted_q),
