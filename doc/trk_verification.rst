@@ -180,3 +180,224 @@ one-sided significance test then needs n0 x e01 / n1 >= min_err, which a page
 with e01 of 36 or more passes by chance, so about one hard page in nine is
 taken as one-sided and moves the offset by half a maximum step (0.25 context
 sigma). The worst read level seen is 0.29 page model sigma from the optimum.
+
+3. Testbench
+============
+
+The top-level testbench ``nyl_trk_tb`` instantiates ``nyl_trk_top`` as
+``u_dut`` with the checkers of ``rtl/nyl_trk_checkers.f`` bound, and drives it
+through the ports of the interface specification, section 2. Expected records,
+context words, lookup results, submit outcomes and sticky bits come from the
+reference model ``nyl_trk_model_pkg`` and its page model. No expected value is
+taken from the design. The testbench is written in plain SystemVerilog
+classes on virtual interfaces and is built with Verilator 5.052 with
+assertions on, and every run starts from random initial state
+(``+verilator+rand+reset+2``).
+
+The testbench is built in two configurations, given in the table below.
+
+=============  ==================================================================
+Configuration  Context table
+=============  ==================================================================
+``default``    Macro tiles (``NYL_ASAP7_MACROS``) with the models of ``dv/macros``
+``minimal``    Flop array of ``nyl_ram_1r1w``
+=============  ==================================================================
+
+3.1 Components
+--------------
+
+The components of the testbench are given in the table below.
+
+=====================  ==========================================================================
+Component              Function
+=====================  ==========================================================================
+APB master             Random idle cycles between transfers. Checks that ``pready`` and
+                       ``pslverr`` are low in the setup and first access cycles and that
+                       every transfer has exactly one wait state, except across a reset.
+                       A transfer can be placed so that its first access cycle falls in a
+                       given cycle.
+Stream source          Sends the frames of the page model with random ``s_axis_tvalid``
+                       gaps, or with none, and can place a frame's first beat in a given
+                       cycle. Beats after the first carry a random ``s_axis_tid``.
+Lookup driver          Can request a lookup in every cycle with random context numbers from
+                       a chosen set, and holds a request until it is accepted.
+Lookup checker         Expects a response exactly 3 cycles after every accepted lookup and
+                       in no other cycle, and compares it with the model's rounding of the
+                       word that had landed by the end of the acceptance cycle.
+Firmware               Job staging and submit, completion pop, abort, context read and write
+                       commands with ``CTX_STATUS`` polling, interrupt enables.
+Scoreboard             Compares every completion record with the model, in order. At the
+                       end of every test, and after each case of the sweeps, it reads every
+                       context word through ``CTX_CMD`` and compares the word, the valid flag
+                       and the parity result with the model, and compares ``ERR_STATUS``.
+Port monitor           Stamps input beats, ``ABORT`` and ``CTX_CMD`` access cycles and checks
+                       the reset window and ``pslverr`` outside transfers.
+Watchdog               Fails a test with no input beat, record or context read for 50,000
+                       cycles, or still running after 4,000,000 cycles.
+Cover module           ``nyl_trk_tb_cover``, the cover points of section 4.2.
+=====================  ==========================================================================
+
+3.2 Observed internal signals
+-----------------------------
+
+Besides the ports, the testbench observes the signals given in the table
+below. They time the sweeps and decide between outcomes that the
+specification allows. They are never the source of an expected value.
+
+======================================================  =========================================
+Signal                                                  Use
+======================================================  =========================================
+``u_ctx.u_table`` write port (``wr_en``, ``wr_addr``,   Landing cycle and word of every context
+``wr_data``)                                            write, for lookups and held writes
+``est_regs_cpl_valid``, ``est_regs_cpl``                Push cycle of each record, for aborts
+``est_ctx_wr_valid``, ``est_ctx_wr_ctx``                Context write cycle, for aborts
+Unit signals of the microarchitecture specification,    Cover points only
+section 3
+======================================================  =========================================
+
+The lookup checker keeps a copy of the table taken at the table's write port.
+A lookup accepted in a cycle sees the writes of that cycle and of every
+cycle before, and no later write. The words of this copy are themselves
+checked against the model through the records and the context reads.
+
+Parity faults are injected through ``fault_flip`` of ``nyl_ram_1r1w`` at
+``u_dut.u_ctx.u_table``, between clock edges, in both configurations. The
+flipped bit is applied to the model's word too, because a context read
+returns the stored word.
+
+3.3 Sweeps
+----------
+
+In the abort and context write sweeps, seven records are left in the
+completion queue, so that the job under test takes the last entry and the
+jobs behind it wait. The frame of the job under test has no gaps, so its
+TLAST cycle is known from its first beat, and the ``ABORT`` or ``CTX_CMD``
+write is placed at a given offset from that cycle. A sweep runs from before
+the TLAST beat until the job's record has been pushed ahead of the request in
+three cases in a row.
+
+After an abort, the record of each job outstanding in the abort cycle
+decides between ``ABORTED`` and the job's own status, and the model follows
+the record. The testbench then checks that a job kept its own status exactly
+when its record was pushed, or its context write issued, no later than the
+abort cycle, and that the context agrees.
+
+After a context write, the record of the job decides whether the write landed
+before the job's read (the record matches the model run on the written word)
+or was held (the record matches the model run on the old word). The
+testbench checks that a write issued no later than the TLAST beat was seen,
+that a write issued after the record push was not, and that a held write
+landed after the push. The job behind on the same context must see the
+written word, and the final word must agree with the model.
+
+3.4 Readings of the specification
+---------------------------------
+
+Where the interface specification leaves a choice, the testbench takes the
+readings given in the table below.
+
+=================================  ==================================================================
+Question                           Reading
+=================================  ==================================================================
+Abort cycle                        The first access cycle of the ``ABORT`` write (interface
+                                   specification, sections 6.3 and 6.5), also where the
+                                   microarchitecture specification places ``regs_units_abort`` a
+                                   cycle later
+Writes after a lookup              A lookup sees no write that lands after its acceptance cycle
+Context read time                  ``CTX_STATUS.busy`` is clear in a read set up 4 cycles or more
+                                   after the access cycle of a read command
+Frame after an aborted offer       Not tested: a frame whose first beat comes after the abort cycle
+                                   while the aborted job is still offered
+=================================  ==================================================================
+
+3.5 Running
+-----------
+
+``make test-trk`` runs the model self-check, builds both configurations
+under ``build/trk`` and runs the list ``dv/trk/tests/trk.list`` with
+``dv/tools/run_tests.py``. A run passes on a clean exit whose last result
+line is ``TEST PASSED``. ``make sim-run-trk TEST=<name> SEED=<n>`` runs one
+test, and ``TRK_CFG=minimal`` selects the flop build. ``+COUNT=<n>`` scales
+the number of jobs or sweep cases of a test.
+
+4. Test plan
+============
+
+4.1 Tests
+---------
+
+The tests are given in the table below, with the design review case each
+covers where one applies.
+
+==================  ==================================================================  ======
+Test                Checks                                                              Case
+==================  ==================================================================  ======
+``smoke``           ``ID``, ``CAPABILITY``, jobs of each plane count, ``CPL_READY``
+                    interrupt
+``random_jobs``     320 jobs over 16 random contexts with random plane counts,          T2
+                    lengths, drift, spread, error rate, skew, gain, step and limits,
+                    ``update`` on and off, ``min_err`` 1 to 8, context writes between
+                    jobs, lookups, random stream gaps
+``back_to_back``    Frames of different contexts, plane counts and lengths with no gap  T1, T3
+                    between them
+``framing``         Wrong tag, short and long frames, each followed by good jobs,
+                    ``UNKNOWN_FRAME``
+``submit_refuse``   Each ``SUBMIT_RANGE`` case, ``SUBMIT_TAG``, ``SUBMIT_FULL`` with
+                    other faults present, bad accesses, sticky bits, ``ERROR``
+                    interrupt
+``pop_empty``       Pop of an empty queue, head registers reading zero
+``no_context``      Lookups and jobs after reset from random memory contents,           T5
+                    ``NO_CONTEXT``, context reads with ``invalid`` set
+``parity``          Data and parity bit flips: lookup error, ``PARITY_ERROR``,
+                    ``perr`` on read, repair by an APB write
+``lookup_updates``  Lookups in every cycle on the contexts that jobs and writes
+                    change, ``lkp_ready`` low no more than once per job and context
+                    read
+``reset``           Reset in mid-traffic, then an APB read, a frame and a lookup        T5
+                    started in the first cycle after ``rst_n`` rises
+``abort_sweep``     Abort in every cycle around the estimator's job with a full         T6
+                    completion queue, with and without the next page waiting
+``abort_frame``     Abort in the cycle of a frame's first beat and later in the frame,  T7
+                    with no job behind, ``s_axis_tready`` high to TLAST
+``write_sweep``     APB context write in every cycle around the estimator's read and    T4
+                    write, for an updating job, a job with ``update`` clear, a context
+                    never written and a context with a parity error, with a second
+                    command that may meet ``CTX_BUSY``
+``one_column``      One-column frames back to back, cycles lost per frame against the   T8
+                    estimator's cycles per job
+``throughput``      Frames of 16 to 48 columns back to back, at most two cycles lost
+                    at each boundary
+``latency``         Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, lookups in
+                    every cycle
+``gain_sweep``      Updates at every gain shift with positive and negative              T9
+                    differences, steps clipped by ``max_step``
+==================  ==================================================================  ======
+
+Every test also checks every lookup response, the APB timing and the
+reset window, and ends with the comparison of every context word, the valid
+flags and ``ERR_STATUS``.
+
+4.2 Cover points
+----------------
+
+The cover points of ``nyl_trk_tb_cover`` are given in the table below. Each
+point is also counted, and the counts are printed on a ``COVER`` line at the
+end of every run.
+
+======================  =========================================================================
+Cover point             Event
+======================  =========================================================================
+``status_c``            A record pushed with each of the eight statuses
+``planes_c``            A page of each plane count handed to the estimator
+``abort_queued_c``      Abort while a job is offered and its frame has not started
+``abort_counting_c``    Abort while a frame is being counted
+``abort_waiting_c``     Abort while a page waits for the estimator
+``abort_estimating_c``  Abort while the estimator holds a context
+``held_write_c``        APB write command to the context the estimator holds
+``forwarded_read_c``    Table read and write of the same context in one cycle
+``lookup_stall_c``      Lookup request with ``lkp_ready`` low
+``completion_full_c``   Page waiting while the completion queue has no room
+``wrong_tag_c``         Frame discarded for its tag
+``short_frame_c``       TLAST before the job's last beat
+``long_frame_c``        Job's last beat without TLAST
+======================  =========================================================================
