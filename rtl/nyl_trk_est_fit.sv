@@ -70,14 +70,84 @@ module nyl_trk_est_fit
   assign active = est_fit_start | busy_q;
 
   // ===========================================================================
-  // Products with the side counts, in the start cycle
+  // Products with the counts of used sides, two per step
   // ===========================================================================
+
+  localparam int unsigned TkInW = TrkSxzW;
+  localparam int unsigned TkOutW = TrkNumW;
+
+  localparam logic [StepW-1:0] StepKp = 5'd0;
+  localparam logic [StepW-1:0] StepKq = 5'd1;
+  localparam logic [StepW-1:0] StepTsum = 5'd2;
+  localparam logic [StepW-1:0] StepNum = 5'd3;
+  localparam logic [StepW-1:0] StepZsum = 5'd4;
+  localparam logic [StepW-1:0] StepDen = 5'd5;
 
   logic [TrkKW-1:0] k1;
   logic [TrkKW-1:0] k2;
 
   assign k1 = est_fit_side10.k;
   assign k2 = est_fit_side01.k;
+
+  logic signed [TrkSxzW-1:0] sxz1_q;
+  logic signed [TrkSxzW-1:0] sxz2_q;
+  logic signed [TrkSxxW-1:0] sxx1_q;
+  logic signed [TrkSxxW-1:0] sxx2_q;
+
+  logic signed [TkInW-1:0]  times_a;
+  logic signed [TkInW-1:0]  times_b;
+  logic [TrkKW-1:0]         k_a;
+  logic [TrkKW-1:0]         k_b;
+  logic signed [TrkDenW:0]  times_sum;
+  logic signed [TkOutW-1:0] times_diff;
+
+  always_comb begin
+    k_a     = k1;
+    k_b     = k2;
+    times_a = '0;
+    times_b = '0;
+    case (step)
+      StepKp: begin
+        times_a = TkInW'(est_fit_side10.p);
+        times_b = TkInW'(est_fit_side01.p);
+      end
+      StepKq: begin
+        times_a = $signed(TkInW'(est_fit_side10.q));
+        times_b = $signed(TkInW'(est_fit_side01.q));
+      end
+      StepTsum: begin
+        k_a     = k2;
+        k_b     = k1;
+        times_a = TkInW'(est_fit_side10.t);
+        times_b = TkInW'(est_fit_side01.t);
+      end
+      StepNum: begin
+        times_a = sxz2_q;
+        times_b = sxz1_q;
+      end
+      StepZsum: begin
+        k_a     = k2;
+        k_b     = k1;
+        times_a = TkInW'(est_fit_side10.z);
+        times_b = TkInW'(est_fit_side01.z);
+      end
+      StepDen: begin
+        k_a     = k2;
+        k_b     = k1;
+        times_a = TkInW'(sxx1_q);
+        times_b = TkInW'(sxx2_q);
+      end
+      default: ;
+    endcase
+  end
+
+  logic signed [TkOutW-1:0] times_ka;
+  logic signed [TkOutW-1:0] times_kb;
+
+  assign times_ka   = TkOutW'(nyl_trk_times_k(TrkTimesKW'(times_a), k_a));
+  assign times_kb   = TkOutW'(nyl_trk_times_k(TrkTimesKW'(times_b), k_b));
+  assign times_sum  = (TrkDenW + 1)'(times_ka) + (TrkDenW + 1)'(times_kb);
+  assign times_diff = times_ka - times_kb;
 
   logic signed [KqW-1:0]      kq1_q;
   logic signed [KqW-1:0]      kq2_q;
@@ -86,18 +156,27 @@ module nyl_trk_est_fit
   logic signed [TrkTsumW-1:0] tsum_q;
   logic signed [TrkZsumW-1:0] zsum_q;
   logic [TrkKkW-1:0]          kk_q;
+  logic signed [TrkNumW-1:0]  num_q;
+  logic signed [TrkDenW:0]    den_q;
 
   always_ff @(posedge clk) begin
-    if (est_fit_start) begin
-      kq1_q  <= KqW'(nyl_trk_times_k($signed(TrkTimesKW'(est_fit_side10.q)), k1));
-      kq2_q  <= KqW'(nyl_trk_times_k($signed(TrkTimesKW'(est_fit_side01.q)), k2));
-      kp1_q  <= KpW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side10.p), k1));
-      kp2_q  <= KpW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side01.p), k2));
-      tsum_q <= TrkTsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side10.t), k2))
-              + TrkTsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side01.t), k1));
-      zsum_q <= TrkZsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side10.z), k2))
-              - TrkZsumW'(nyl_trk_times_k(TrkTimesKW'(est_fit_side01.z), k1));
-      kk_q   <= TrkKkW'(est_fit_side10.k) * TrkKkW'(est_fit_side01.k);
+    if (active) begin
+      case (step)
+        StepKp: begin
+          kp1_q <= KpW'(times_ka);
+          kp2_q <= KpW'(times_kb);
+          kk_q  <= TrkKkW'(k1) * TrkKkW'(k2);
+        end
+        StepKq: begin
+          kq1_q <= KqW'(times_ka);
+          kq2_q <= KqW'(times_kb);
+        end
+        StepTsum: tsum_q <= TrkTsumW'(times_sum);
+        StepNum:  num_q <= times_diff;
+        StepZsum: zsum_q <= TrkZsumW'(times_diff);
+        StepDen:  den_q <= times_sum;
+        default: ;
+      endcase
     end
   end
 
@@ -105,8 +184,6 @@ module nyl_trk_est_fit
   // Shared multiplier
   // ===========================================================================
 
-  logic signed [TrkNumW-1:0] num_q;
-  logic signed [TrkDenW:0]   den_q;
   logic signed [MulAW-1:0]   mul_a;
   logic signed [MulBW-1:0]   mul_b;
   logic signed [ProdW-1:0]   prod_q;
@@ -166,32 +243,22 @@ module nyl_trk_est_fit
   end
 
   // ===========================================================================
-  // Centred sums, slope numerator and denominator
+  // Centred sums and a degenerate slope
   // ===========================================================================
 
-  logic signed [TrkSxzW-1:0] sxz1_q;
-  logic signed [TrkSxzW-1:0] sxz2_q;
-  logic signed [TrkSxxW-1:0] sxx1_q;
-  logic signed [TrkSxxW-1:0] sxx2_q;
-  logic                      degenerate_q;
+  logic degenerate_q;
 
   always_ff @(posedge clk) begin
     if (busy_q) begin
       case (step_q)
         StepTz1 + StepW'(1): sxz1_q <= TrkSxzW'(kp1_q) - TrkSxzW'(prod_q);
         StepTz2 + StepW'(1): sxz2_q <= TrkSxzW'(kp2_q) - TrkSxzW'(prod_q);
-        StepTt1 + StepW'(1): begin
-          sxx1_q <= kq1_q - TrkSxxW'(prod_q);
-          num_q  <= TrkNumW'(nyl_trk_times_k(TrkTimesKW'(sxz2_q), k1))
-                  - TrkNumW'(nyl_trk_times_k(TrkTimesKW'(sxz1_q), k2));
-        end
-        StepTt2 + StepW'(1): sxx2_q <= kq2_q - TrkSxxW'(prod_q);
-        StepTt2 + StepW'(2): begin
-          den_q        <= (TrkDenW + 1)'(nyl_trk_times_k(TrkTimesKW'(sxx1_q), k2))
-                        + (TrkDenW + 1)'(nyl_trk_times_k(TrkTimesKW'(sxx2_q), k1));
+        StepTt1 + StepW'(1): sxx1_q <= kq1_q - TrkSxxW'(prod_q);
+        StepTt2 + StepW'(1): begin
+          sxx2_q       <= kq2_q - TrkSxxW'(prod_q);
           degenerate_q <= (num_q <= 0);
         end
-        StepTt2 + StepW'(3): degenerate_q <= degenerate_q | (den_q == 0);
+        StepDen + StepW'(1): degenerate_q <= degenerate_q | (den_q == 0);
         default: ;
       endcase
     end
