@@ -7,26 +7,26 @@ module nyl_trk_est
   import nyl_trk_pkg::*;
   import nyl_trk_est_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               hist_est_page_valid,
-    input  nyl_trk_page_t      hist_est_page,
-    output logic               est_hist_page_ready,
-    input  logic               regs_units_abort,
-    input  logic               regs_est_cpl_room,
-    output logic               est_regs_cpl_reserve,
-    output logic               est_regs_cpl_valid,
-    output nyl_trk_cpl_t       est_regs_cpl,
-    output logic               est_ctx_rd_valid,
-    output logic [TrkCtxW-1:0] est_ctx_rd_ctx,
-    input  logic               ctx_est_rd_ready,
-    input  logic               ctx_est_rsp_valid,
-    input  nyl_trk_ctx_rsp_t   ctx_est_rsp,
-    output logic               est_ctx_wr_valid,
-    output logic [TrkCtxW-1:0] est_ctx_wr_ctx,
-    output nyl_trk_ctx_t       est_ctx_wr_word,
-    output logic               est_ctx_hold,
-    output logic [TrkCtxW-1:0] est_ctx_hold_ctx
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           hist_est_page_valid,
+    input  nyl_trk_page_t                  hist_est_page,
+    output logic                           est_hist_page_ready,
+    input  logic                           regs_units_abort,
+    input  logic                           regs_est_cpl_room,
+    output logic                           est_regs_cpl_reserve,
+    output logic                           est_regs_cpl_valid,
+    output nyl_trk_cpl_t                   est_regs_cpl,
+    output logic                           est_ctx_rd_valid,
+    output logic             [TrkCtxW-1:0] est_ctx_rd_ctx,
+    input  logic                           ctx_est_rd_ready,
+    input  logic                           ctx_est_rsp_valid,
+    input  nyl_trk_ctx_rsp_t               ctx_est_rsp,
+    output logic                           est_ctx_wr_valid,
+    output logic             [TrkCtxW-1:0] est_ctx_wr_ctx,
+    output nyl_trk_ctx_t                   est_ctx_wr_word,
+    output logic                           est_ctx_hold,
+    output logic             [TrkCtxW-1:0] est_ctx_hold_ctx
 );
 
   localparam logic [TrkPagesW-1:0] PagesMax = '1;
@@ -206,8 +206,7 @@ module nyl_trk_est
   logic       fin_done_q;
   logic       fin_start;
 
-  assign fin_start = job_q & ~push_q & page_done_q & ctx_done_q & ~(|fin_q) & ~fin_done_q
-                   & ~take;
+  assign fin_start = job_q & ~push_q & page_done_q & ctx_done_q & ~(|fin_q) & ~fin_done_q & ~take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,13 +222,13 @@ module nyl_trk_est
   end
 
   // Stage 0: case and context-sigma product
-  logic [TrkKW-1:0] k10;
-  logic [TrkKW-1:0] k01;
-  logic              both_kinds;
-  logic              fit_case;
-  nyl_trk_dac_t      t_low;
-  nyl_trk_dac_t      t_high;
-  logic signed [TrkXW-1:0] dz;
+  logic         [TrkKW-1:0] k10;
+  logic         [TrkKW-1:0] k01;
+  logic                     both_kinds;
+  logic                     fit_case;
+  nyl_trk_dac_t             t_low;
+  nyl_trk_dac_t             t_high;
+  logic signed  [TrkXW-1:0] dz;
 
   assign k10        = sums.side10.k;
   assign k01        = sums.side01.k;
@@ -264,8 +263,8 @@ module nyl_trk_est
   endfunction
 
   case_e                    case_q;
-  logic signed [ProdW-1:0]  prod_q;
-  logic signed [TrkDacW:0]  t_sum_q;
+  logic signed  [ProdW-1:0] prod_q;
+  logic signed  [TrkDacW:0] t_sum_q;
   nyl_trk_est_t             one_q;
 
   always_ff @(posedge clk) begin
@@ -333,9 +332,9 @@ module nyl_trk_est
   end
 
   // Stage 3: rounded, shifted and clipped step
-  logic signed [StepW-1:0] half;
-  logic signed [StepW-1:0] shifted;
-  logic signed [StepW-1:0] max_step;
+  logic signed [ StepW-1:0] half;
+  logic signed [ StepW-1:0] shifted;
+  logic signed [ StepW-1:0] max_step;
   logic signed [TrkStepW:0] step_q;
 
   assign half     = (ctx_q.word.gain == '0) ? '0 : StepW'(1) <<< (ctx_q.word.gain - TrkGainW'(1));
@@ -355,11 +354,11 @@ module nyl_trk_est
   end
 
   // Stage 4: new offset, upper limit first
-  logic signed [NewW-1:0] moved;
-  logic signed [NewW-1:0] upper;
-  logic signed [NewW-1:0] lower;
-  logic signed [NewW-1:0] below_upper;
-  nyl_trk_offset_t        new_q;
+  logic signed     [NewW-1:0] moved;
+  logic signed     [NewW-1:0] upper;
+  logic signed     [NewW-1:0] lower;
+  logic signed     [NewW-1:0] below_upper;
+  nyl_trk_offset_t            new_q;
 
   assign moved       = NewW'(ctx_q.word.offset) + NewW'(step_q);
   assign upper       = NewW'(ctx_q.word.upper) <<< TrkFracW;
@@ -385,11 +384,11 @@ module nyl_trk_est
   nyl_trk_cpl_t    cpl_q;
   nyl_trk_ctx_t    word_q;
 
-  assign writes     = (status_q == TrkUpdated) | (status_q == TrkOneSided);
+  assign writes = (status_q == TrkUpdated) | (status_q == TrkOneSided);
   assign abort_push = job_q & ~push_q & ~take & (abort_any | skip_q) & rd_quiet
                     & (rsv_done_q | reserve_q);
-  assign fin_push   = fin_q[4] & job_q & ~push_q & ~take;
-  assign push_d     = fin_push | abort_push;
+  assign fin_push = fin_q[4] & job_q & ~push_q & ~take;
+  assign push_d = fin_push | abort_push;
 
   always_comb begin
     if (abort_any) begin

@@ -8,31 +8,31 @@
 module nyl_trk_est_checker
   import nyl_trk_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
+    input logic                          clk,
+    input logic                          rst_n,
     // Unit ports
-    input logic               hist_est_page_valid,
-    input logic               hist_est_page_aborted,
-    input logic               hist_est_page_input_error,
-    input logic               est_hist_page_ready,
-    input logic               regs_units_abort,
-    input logic               regs_est_cpl_room,
-    input logic               est_regs_cpl_reserve,
-    input logic               est_regs_cpl_valid,
-    input nyl_trk_cpl_t       est_regs_cpl,
-    input logic               est_ctx_rd_valid,
-    input logic [TrkCtxW-1:0] est_ctx_rd_ctx,
-    input logic               ctx_est_rd_ready,
-    input logic               ctx_est_rsp_valid,
-    input logic               est_ctx_wr_valid,
-    input logic [TrkCtxW-1:0] est_ctx_wr_ctx,
-    input logic               est_ctx_hold,
-    input logic [TrkCtxW-1:0] est_ctx_hold_ctx,
+    input logic                          hist_est_page_valid,
+    input logic                          hist_est_page_aborted,
+    input logic                          hist_est_page_input_error,
+    input logic                          est_hist_page_ready,
+    input logic                          regs_units_abort,
+    input logic                          regs_est_cpl_room,
+    input logic                          est_regs_cpl_reserve,
+    input logic                          est_regs_cpl_valid,
+    input nyl_trk_cpl_t                  est_regs_cpl,
+    input logic                          est_ctx_rd_valid,
+    input logic         [   TrkCtxW-1:0] est_ctx_rd_ctx,
+    input logic                          ctx_est_rd_ready,
+    input logic                          ctx_est_rsp_valid,
+    input logic                          est_ctx_wr_valid,
+    input logic         [   TrkCtxW-1:0] est_ctx_wr_ctx,
+    input logic                          est_ctx_hold,
+    input logic         [   TrkCtxW-1:0] est_ctx_hold_ctx,
     // Job state
-    input logic               rsv_want,
-    input logic [TrkTagW-1:0] job_tag,
-    input logic [TrkCtxW-1:0] job_ctx,
-    input logic [TrkPlanesW-1:0] job_planes
+    input logic                          rsv_want,
+    input logic         [   TrkTagW-1:0] job_tag,
+    input logic         [   TrkCtxW-1:0] job_ctx,
+    input logic         [TrkPlanesW-1:0] job_planes
 );
 
   // Cycles from take to push, waits for room and for the grant not counted
@@ -55,8 +55,8 @@ module nyl_trk_est_checker
   logic              writes_status;
   logic              empty_status;
 
-  assign take       = hist_est_page_valid & est_hist_page_ready;
-  assign grant      = est_ctx_rd_valid & ctx_est_rd_ready;
+  assign take = hist_est_page_valid & est_hist_page_ready;
+  assign grant = est_ctx_rd_valid & ctx_est_rd_ready;
   assign wait_cycle = (rsv_want & ~regs_est_cpl_room) | (est_ctx_rd_valid & ~ctx_est_rd_ready);
 
   assign writes_status = (est_regs_cpl.status == TrkUpdated) | (est_regs_cpl.status == TrkOneSided);
@@ -150,7 +150,9 @@ module nyl_trk_est_checker
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    est_ctx_rd_valid && !ctx_est_rd_ready |=> est_ctx_rd_valid &&
-                   $stable(est_ctx_rd_ctx));
+                   $stable(
+      est_ctx_rd_ctx
+  ));
 
   a_one_read_per_job :
   assert property (@(posedge clk) disable iff (!rst_n) est_ctx_rd_valid |-> !granted_q);
@@ -188,27 +190,27 @@ module nyl_trk_est_checker
 endmodule
 
 bind nyl_trk_est nyl_trk_est_checker u_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .hist_est_page_valid (hist_est_page_valid),
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .hist_est_page_valid      (hist_est_page_valid),
     .hist_est_page_aborted    (hist_est_page.aborted),
     .hist_est_page_input_error(hist_est_page.input_error),
-    .est_hist_page_ready (est_hist_page_ready),
-    .regs_units_abort    (regs_units_abort),
-    .regs_est_cpl_room   (regs_est_cpl_room),
-    .est_regs_cpl_reserve(est_regs_cpl_reserve),
-    .est_regs_cpl_valid  (est_regs_cpl_valid),
-    .est_regs_cpl        (est_regs_cpl),
-    .est_ctx_rd_valid    (est_ctx_rd_valid),
-    .est_ctx_rd_ctx      (est_ctx_rd_ctx),
-    .ctx_est_rd_ready    (ctx_est_rd_ready),
-    .ctx_est_rsp_valid   (ctx_est_rsp_valid),
-    .est_ctx_wr_valid    (est_ctx_wr_valid),
-    .est_ctx_wr_ctx      (est_ctx_wr_ctx),
-    .est_ctx_hold        (est_ctx_hold),
-    .est_ctx_hold_ctx    (est_ctx_hold_ctx),
-    .rsv_want            (rsv_want),
-    .job_tag             (page_q.job.tag),
-    .job_ctx             (page_q.job.ctx),
-    .job_planes          (page_q.job.planes)
+    .est_hist_page_ready      (est_hist_page_ready),
+    .regs_units_abort         (regs_units_abort),
+    .regs_est_cpl_room        (regs_est_cpl_room),
+    .est_regs_cpl_reserve     (est_regs_cpl_reserve),
+    .est_regs_cpl_valid       (est_regs_cpl_valid),
+    .est_regs_cpl             (est_regs_cpl),
+    .est_ctx_rd_valid         (est_ctx_rd_valid),
+    .est_ctx_rd_ctx           (est_ctx_rd_ctx),
+    .ctx_est_rd_ready         (ctx_est_rd_ready),
+    .ctx_est_rsp_valid        (ctx_est_rsp_valid),
+    .est_ctx_wr_valid         (est_ctx_wr_valid),
+    .est_ctx_wr_ctx           (est_ctx_wr_ctx),
+    .est_ctx_hold             (est_ctx_hold),
+    .est_ctx_hold_ctx         (est_ctx_hold_ctx),
+    .rsv_want                 (rsv_want),
+    .job_tag                  (page_q.job.tag),
+    .job_ctx                  (page_q.job.ctx),
+    .job_planes               (page_q.job.planes)
 );

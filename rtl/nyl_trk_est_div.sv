@@ -4,15 +4,15 @@
 // =============================================================================
 
 module nyl_trk_est_div #(
-    parameter int unsigned RemW = 49,
-    parameter int unsigned DivW = 35,
+    parameter int unsigned RemW  = 49,
+    parameter int unsigned DivW  = 35,
     parameter int unsigned QuotW = 12
 ) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             fit_div_start,
-    input  logic [RemW-1:0]  fit_div_dividend,
-    input  logic [DivW-1:0]  fit_div_divisor,
+    input  logic [ RemW-1:0] fit_div_dividend,
+    input  logic [ DivW-1:0] fit_div_divisor,
     output logic             div_fit_done,
     output logic [QuotW-1:0] div_fit_quotient
 );
@@ -24,17 +24,17 @@ module nyl_trk_est_div #(
   logic              busy_q;
   logic [CountW-1:0] count_q;
   logic              done_q;
-  logic [RemW-1:0]   rem_q;
-  logic [RemW-1:0]   once_q;
-  logic [RemW-1:0]   thrice_q;
-  logic [QuotW-1:0]  quot_q;
+  logic [  RemW-1:0] rem_q;
+  logic [  RemW-1:0] once_q;
+  logic [  RemW-1:0] thrice_q;
+  logic [ QuotW-1:0] quot_q;
 
   // Two quotient bits per cycle, from the top pair
-  logic [RemW:0]   less_once;
-  logic [RemW:0]   less_twice;
-  logic [RemW:0]   less_thrice;
-  logic [1:0]      digit;
-  logic [RemW-1:0] rem_next;
+  logic [    RemW:0] less_once;
+  logic [    RemW:0] less_twice;
+  logic [    RemW:0] less_thrice;
+  logic [       1:0] digit;
+  logic [  RemW-1:0] rem_next;
 
   assign less_once   = {1'b0, rem_q} - {1'b0, once_q};
   assign less_twice  = {1'b0, rem_q} - {once_q, 1'b0};

@@ -94,12 +94,12 @@ module nyl_trk_est_fit
   logic signed [TrkSxxW-1:0] sxx1_q;
   logic signed [TrkSxxW-1:0] sxx2_q;
 
-  logic signed [TkInW-1:0]  times_a;
-  logic signed [TkInW-1:0]  times_b;
-  logic [TrkKW-1:0]         k_a;
-  logic [TrkKW-1:0]         k_b;
-  logic signed [TrkDenW:0]  times_sum;
-  logic signed [TkOutW-1:0] times_diff;
+  logic signed [  TkInW-1:0] times_a;
+  logic signed [  TkInW-1:0] times_b;
+  logic        [  TrkKW-1:0] k_a;
+  logic        [  TrkKW-1:0] k_b;
+  logic signed [  TrkDenW:0] times_sum;
+  logic signed [ TkOutW-1:0] times_diff;
 
   always_comb begin
     k_a     = k1;
@@ -149,15 +149,15 @@ module nyl_trk_est_fit
   assign times_sum  = (TrkDenW + 1)'(times_ka) + (TrkDenW + 1)'(times_kb);
   assign times_diff = times_ka - times_kb;
 
-  logic signed [KqW-1:0]      kq1_q;
-  logic signed [KqW-1:0]      kq2_q;
-  logic signed [KpW-1:0]      kp1_q;
-  logic signed [KpW-1:0]      kp2_q;
+  logic signed [     KqW-1:0] kq1_q;
+  logic signed [     KqW-1:0] kq2_q;
+  logic signed [     KpW-1:0] kp1_q;
+  logic signed [     KpW-1:0] kp2_q;
   logic signed [TrkTsumW-1:0] tsum_q;
   logic signed [TrkZsumW-1:0] zsum_q;
-  logic [TrkKkW-1:0]          kk_q;
-  logic signed [TrkNumW-1:0]  num_q;
-  logic signed [TrkDenW:0]    den_q;
+  logic        [  TrkKkW-1:0] kk_q;
+  logic signed [ TrkNumW-1:0] num_q;
+  logic signed [   TrkDenW:0] den_q;
 
   always_ff @(posedge clk) begin
     if (active) begin
@@ -175,7 +175,7 @@ module nyl_trk_est_fit
         StepNum:  num_q <= times_diff;
         StepZsum: zsum_q <= TrkZsumW'(times_diff);
         StepDen:  den_q <= times_sum;
-        default: ;
+        default:  ;
       endcase
     end
   end
@@ -184,9 +184,9 @@ module nyl_trk_est_fit
   // Shared multiplier
   // ===========================================================================
 
-  logic signed [MulAW-1:0]   mul_a;
-  logic signed [MulBW-1:0]   mul_b;
-  logic signed [ProdW-1:0]   prod_q;
+  logic signed [MulAW-1:0] mul_a;
+  logic signed [MulBW-1:0] mul_b;
+  logic signed [ProdW-1:0] prod_q;
 
   always_comb begin
     mul_a = '0;
@@ -259,7 +259,7 @@ module nyl_trk_est_fit
           degenerate_q <= (num_q <= 0);
         end
         StepDen + StepW'(1): degenerate_q <= degenerate_q | (den_q == 0);
-        default: ;
+        default:             ;
       endcase
     end
   end
@@ -268,7 +268,7 @@ module nyl_trk_est_fit
   // Divisor and dividend
   // ===========================================================================
 
-  logic signed [DdW-1:0]  dd_q;
+  logic signed [ DdW-1:0] dd_q;
   logic signed [AccW-1:0] acc_q;
 
   always_ff @(posedge clk) begin
@@ -286,12 +286,12 @@ module nyl_trk_est_fit
   end
 
   // 2 * |8 * acc| + dd, with the negation folded into the add
-  logic                negative;
-  logic [RemW-1:0]     magnitude_term;
-  logic [RemW-1:0]     dividend;
-  logic                negative_q;
+  logic            negative;
+  logic [RemW-1:0] magnitude_term;
+  logic [RemW-1:0] dividend;
+  logic            negative_q;
 
-  assign negative       = acc_q[AccW-1];
+  assign negative = acc_q[AccW-1];
   assign magnitude_term = RemW'(unsigned'(negative ? ~acc_q : acc_q)) << 4;
   assign dividend       = magnitude_term + RemW'(unsigned'(dd_q[TrkDivisorW-1:0]))
                         + (negative ? RemW'(16) : RemW'(0));

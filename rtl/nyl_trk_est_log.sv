@@ -9,7 +9,7 @@ module nyl_trk_est_log
 #(
     parameter int unsigned LogW = 12
 ) (
-    input  nyl_trk_count_t  count,
+    input nyl_trk_count_t count,
     output logic [LogW-1:0] log2_count
 );
 
@@ -17,7 +17,7 @@ module nyl_trk_est_log
   localparam int unsigned MantW = 4;
   localparam int unsigned FracW = 8;
 
-  logic [ExpW-1:0]  lead;
+  logic [ ExpW-1:0] lead;
   logic [MantW-1:0] mantissa;
 
   // Leading one
@@ -31,7 +31,7 @@ module nyl_trk_est_log
   end
 
   // Four bits below the leading one
-  assign mantissa = MantW'((count << (ExpW'(TrkCountW - 1) - lead)) >> (TrkCountW - 1 - MantW));
+  assign mantissa   = MantW'((count << (ExpW'(TrkCountW - 1) - lead)) >> (TrkCountW - 1 - MantW));
 
   assign log2_count = {lead, FracW'(0)} + LogW'(TrkLogTable[mantissa]);
 

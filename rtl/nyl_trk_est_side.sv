@@ -66,14 +66,14 @@ module nyl_trk_est_side
   // Stage 0: logs of the level's counts
   // ===========================================================================
 
-  nyl_trk_count_t     e10_s0;
-  nyl_trk_count_t     e01_s0;
-  nyl_trk_dac_t       t_s0;
-  logic [TrkLogW-1:0] log_e10_s0;
-  logic [TrkLogW-1:0] log_e01_s0;
-  logic [TrkLogW-1:0] log_n0_s0;
-  logic [TrkLogW-1:0] log_n1_s0;
-  logic [TrkLogW-1:0] log_min_s0;
+  nyl_trk_count_t               e10_s0;
+  nyl_trk_count_t               e01_s0;
+  nyl_trk_dac_t                 t_s0;
+  logic           [TrkLogW-1:0] log_e10_s0;
+  logic           [TrkLogW-1:0] log_e01_s0;
+  logic           [TrkLogW-1:0] log_n0_s0;
+  logic           [TrkLogW-1:0] log_n1_s0;
+  logic           [TrkLogW-1:0] log_min_s0;
 
   assign e10_s0 = est_side_page.e10[issue_level];
   assign e01_s0 = est_side_page.e01[issue_level];
@@ -113,18 +113,18 @@ module nyl_trk_est_side
       .log2_count(log_min_s0)
   );
 
-  logic               valid_s1_q;
-  logic               last_s1_q;
-  logic               used10_s1_q;
-  logic               used01_s1_q;
-  nyl_trk_dac_t       t_s1_q;
-  logic [TrkLogW-1:0] log_e10_s1_q;
-  logic [TrkLogW-1:0] log_e01_s1_q;
-  logic [TrkLogW-1:0] log_n0_q;
-  logic [TrkLogW-1:0] log_n1_q;
-  logic [TrkLogW-1:0] log_min_q;
-  logic               n0_zero_q;
-  logic               n1_zero_q;
+  logic                       valid_s1_q;
+  logic                       last_s1_q;
+  logic                       used10_s1_q;
+  logic                       used01_s1_q;
+  nyl_trk_dac_t               t_s1_q;
+  logic         [TrkLogW-1:0] log_e10_s1_q;
+  logic         [TrkLogW-1:0] log_e01_s1_q;
+  logic         [TrkLogW-1:0] log_n0_q;
+  logic         [TrkLogW-1:0] log_n1_q;
+  logic         [TrkLogW-1:0] log_min_q;
+  logic                       n0_zero_q;
+  logic                       n1_zero_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,12 +157,12 @@ module nyl_trk_est_side
   // Stage 1: z values and significance
   // ===========================================================================
 
-  logic signed [TrkXW-1:0]   x10_s1;
-  logic signed [TrkXW-1:0]   x01_s1;
-  logic [TrkZIdxW-1:0]       idx10_s1;
-  logic [TrkZIdxW-1:0]       idx01_s1;
-  logic signed [TrkXW:0]     excess10_s1;
-  logic signed [TrkXW:0]     excess01_s1;
+  logic signed [   TrkXW-1:0] x10_s1;
+  logic signed [   TrkXW-1:0] x01_s1;
+  logic        [TrkZIdxW-1:0] idx10_s1;
+  logic        [TrkZIdxW-1:0] idx01_s1;
+  logic signed [     TrkXW:0] excess10_s1;
+  logic signed [     TrkXW:0] excess01_s1;
 
   assign x10_s1 = $signed({1'b0, log_n0_q}) - $signed({1'b0, log_e10_s1_q});
   assign x01_s1 = $signed({1'b0, log_n1_q}) - $signed({1'b0, log_e01_s1_q});
@@ -182,10 +182,24 @@ module nyl_trk_est_side
   assign idx01_s1 = z_index(x01_s1);
 
   // Other population at this side's rate, against the minimum count
-  assign excess10_s1 = $signed({2'b00, log_n1_q}) + $signed({2'b00, log_e10_s1_q})
-                     - $signed({2'b00, log_n0_q}) - $signed({2'b00, log_min_q});
-  assign excess01_s1 = $signed({2'b00, log_n0_q}) + $signed({2'b00, log_e01_s1_q})
-                     - $signed({2'b00, log_n1_q}) - $signed({2'b00, log_min_q});
+  assign excess10_s1 = $signed(
+      {2'b00, log_n1_q}
+  ) + $signed(
+      {2'b00, log_e10_s1_q}
+  ) - $signed(
+      {2'b00, log_n0_q}
+  ) - $signed(
+      {2'b00, log_min_q}
+  );
+  assign excess01_s1 = $signed(
+      {2'b00, log_n0_q}
+  ) + $signed(
+      {2'b00, log_e01_s1_q}
+  ) - $signed(
+      {2'b00, log_n1_q}
+  ) - $signed(
+      {2'b00, log_min_q}
+  );
 
   logic         valid_s2_q;
   logic         last_s2_q;
@@ -226,18 +240,18 @@ module nyl_trk_est_side
   localparam int unsigned TzW = TrkDacW + TrkZW;
   localparam int unsigned TtW = 2 * TrkDacW;
 
-  logic                  valid_s3_q;
-  logic                  last_s3_q;
-  logic                  used10_s3_q;
-  logic                  used01_s3_q;
-  logic                  sig10_s3_q;
-  logic                  sig01_s3_q;
-  nyl_trk_dac_t          t_s3_q;
-  nyl_trk_z_t            z10_s3_q;
-  nyl_trk_z_t            z01_s3_q;
-  logic signed [TzW-1:0] tz10_s3_q;
-  logic signed [TzW-1:0] tz01_s3_q;
-  logic signed [TtW-1:0] tt_s3_q;
+  logic                   valid_s3_q;
+  logic                   last_s3_q;
+  logic                   used10_s3_q;
+  logic                   used01_s3_q;
+  logic                   sig10_s3_q;
+  logic                   sig01_s3_q;
+  nyl_trk_dac_t           t_s3_q;
+  nyl_trk_z_t             z10_s3_q;
+  nyl_trk_z_t             z01_s3_q;
+  logic signed  [TzW-1:0] tz10_s3_q;
+  logic signed  [TzW-1:0] tz01_s3_q;
+  logic signed  [TtW-1:0] tt_s3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
