@@ -179,6 +179,9 @@ module nyl_trk_est_tb;
   int unsigned      errors;
   int unsigned      status_count[8];
   int unsigned      max_cycles[4];
+  int unsigned      fitted;
+  int unsigned      degenerate;
+  int unsigned      saturated;
 
   function automatic string cpl_text(nyl_trk_cpl_t cpl);
     return $sformatf("tag %0d ctx %0d status %0d e10 %0d e01 %0d estimate %0d offset %0d",
@@ -207,6 +210,13 @@ module nyl_trk_est_tb;
           expected.status = TrkAborted;
         end else begin
           model.run(job_page, job_rsp, expected, word, write);
+          if (model.fitted) fitted++;
+          if (!model.fitted && !model.clean && !model.one_sided &&
+              (model.used10.sum() with (int'(item)) > 1 ||
+               model.used01.sum() with (int'(item)) > 1)) begin
+            degenerate++;
+          end
+          if (model.estimate == 12'sh7FF || model.estimate == 12'sh800) saturated++;
         end
         if (est_regs_cpl !== expected) begin
           fail($sformatf("record %s, expected %s", cpl_text(est_regs_cpl), cpl_text(expected)));
@@ -452,6 +462,9 @@ module nyl_trk_est_tb;
     model = new();
     checked = 0;
     errors = 0;
+    fitted = 0;
+    degenerate = 0;
+    saturated = 0;
     job_open = 1'b0;
 
     // Directed examples without stalls or aborts
@@ -491,6 +504,8 @@ module nyl_trk_est_tb;
     repeat (10) @(posedge clk);
 
     $display("nyl_trk_est_tb: %0d records, statuses %p", checked, status_count);
+    $display("nyl_trk_est_tb: %0d fitted, %0d degenerate fits, %0d saturated estimates",
+             fitted, degenerate, saturated);
     $display("nyl_trk_est_tb: cycles from take to push without waits, P = 1, 2, 3: %0d %0d %0d",
              max_cycles[1], max_cycles[2], max_cycles[3]);
     if (errors == 0 && checked >= jobs) $display("nyl_trk_est_tb: PASSED");
