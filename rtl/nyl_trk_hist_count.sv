@@ -51,7 +51,7 @@ module nyl_trk_hist_count
       '{SlotAbove, SlotBelow, SlotAbove, SlotNone}
   };
 
-  // The decoded slot counts with every job, as level 3 does
+  // The decoded slot is given level 3, which every job uses
   localparam int unsigned SlotLevel[Phases][Units] = '{
       '{3, 3, 3, 1},
       '{1, 5, 5, 0},
