@@ -155,5 +155,4 @@ write to the same context waits. ``ctx_regs_cmd_done`` of a read comes the
 cycle after its table read, with ``ctx_regs_rsp`` taken from the table output
 in that cycle, so ``CTX_RDATA0`` and ``CTX_RDATA1`` hold the context 3 cycles
 after the access cycle of the ``CTX_CMD`` write, or 4 when the estimator takes
-the read port first. The estimator asks for its next read only after the record of
-its previous job is pushed, so it never requests a context it still holds.
+the read port first.
