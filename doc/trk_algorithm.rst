@@ -224,14 +224,21 @@ The product sigma * dz is 23 bits signed. a and b may be the same level.
 When only 10 sides are used, every used level reads too high, and when only
 01 sides are used every used level reads too low. The missing kind counts
 as absent only where its absence is significant, that is where the other
-population at the used side's rate would have reached the minimum count.
-With only 10 sides used, level j in S1 is significant when::
+population at the used side's rate would have given at least twice the
+minimum count. With only 10 sides used, level j in S1 is significant when::
 
-    n1 > 0  and  L(n1) + L(e10[j]) - L(n0) >= L(min_err)
+    n1 > 0  and  L(n1) + L(e10[j]) - L(n0) >= L(min_err) + 256
 
 and with only 01 sides used, level j in S2 is significant when::
 
-    n0 > 0  and  L(n0) + L(e01[j]) - L(n1) >= L(min_err)
+    n0 > 0  and  L(n0) + L(e01[j]) - L(n1) >= L(min_err) + 256
+
+The margin of one doubling keeps skewed pages at the optimum from being
+taken as one-sided on noise. On a hard read of a page with 90% ones at a
+raw error rate of 1e-3, the 10 side expects about 3.3 errors at the
+optimum. Without the margin, a page whose 01 side happens to count 36 or
+more errors (about one page in nine) passed the test and stepped the level
+by half a maximum step.
 
 The comparison is on 14-bit two's complement values. The page is one-sided
 when at least one used level is significant, and clean otherwise. The page
@@ -361,6 +368,6 @@ section 8.1, estimate = 83, diff = -17, step = -8 and new = 92.
 
 The page of the third example is a hard read with n0 = n1 = 16384,
 e10[3] = 0, e01[3] = 2100 and min_err = 4. Only the 01 side is used, and
-L(16384) + L(2100) - L(16384) = 2816 >= L(4) = 512, so the page is one-sided
+L(16384) + L(2100) - L(16384) = 2816 >= L(4) + 256 = 768, so the page is one-sided
 with E = 0 + 128 = 128. With read_offset = 19, offset = 300 and the context
 of section 8.1, estimate = 432, diff = 132, step = 66 and new = 366.

@@ -12,6 +12,10 @@ localparam int TrkZSteps = 256;
 localparam int TrkEstimateMax = 2047;
 localparam int TrkEstimateMin = -2048;
 
+// A missing side is significant when the other population would have given
+// twice the minimum count, one in the logarithm's Q4.8 scale
+localparam int SignificantMargin = 256;
+
 // round(256 log2(1 + m/16))
 function automatic int nyl_trk_log_entry(int m);
   return int'($floor(256.0 * $ln(1.0 + real'(m) / 16.0) / $ln(2.0) + 0.5));
@@ -210,11 +214,11 @@ class nyl_trk_estimator;
       for (int level = 0; level < TrkLevels; level++) begin
         if (used10[level] && n1 > 0) begin
           sum = log2_count(n1) + log2_count(e10[level]) - log2_count(n0);
-          if (sum >= log2_count(min_err)) significant = 1'b1;
+          if (sum >= log2_count(min_err) + SignificantMargin) significant = 1'b1;
         end
         if (used01[level] && n0 > 0) begin
           sum = log2_count(n0) + log2_count(e01[level]) - log2_count(n1);
-          if (sum >= log2_count(min_err)) significant = 1'b1;
+          if (sum >= log2_count(min_err) + SignificantMargin) significant = 1'b1;
         end
       end
       if (!significant) begin

@@ -632,15 +632,20 @@ module test_trk_model;
     check_record("all zeros", cpl, TrkClean, 4000, 0, 0, 77);
 
     // One kind, just significant: L(64) + L(4) - L(16384) = 1536 + 512 - 3584
-    // = -1536, below L(4). L(16384) + L(4) - L(16384) = 512 >= 512 is one-sided.
+    // = -1536, below L(4) + 256. L(16384) + L(7) - L(16384) = 719 is below
+    // L(4) + 256 = 768, and L(16384) + L(8) - L(16384) = 768 is one-sided.
     page.n0 = 16'd16384;
     page.n1 = 16'd64;
     page.e10[3] = 16'd4;
     estimator.run(page, good(example_context(77)), cpl, word, write);
     check_record("one kind, n1 64", cpl, TrkClean, 4, 0, 0, 77);
     page.n1 = 16'd16384;
+    page.e10[3] = 16'd7;
+    estimator.run(page, good(example_context(77)), cpl, word, write);
+    check_record("one kind, below twice the minimum", cpl, TrkClean, 7, 0, 0, 77);
+    page.e10[3] = 16'd8;
     estimator.run(page, good(example_context(0)), cpl, word, write);
-    check_record("one kind, significant", cpl, TrkOneSided, 4, 0, -128, -64);
+    check_record("one kind, significant", cpl, TrkOneSided, 8, 0, -128, -64);
 
     // One-sided three-plane pages step beyond the outer levels, saturated
     page = '0;
