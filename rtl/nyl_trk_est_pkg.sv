@@ -15,6 +15,11 @@ package nyl_trk_est_pkg;
   localparam int unsigned TrkXW = 13;
   localparam int unsigned TrkZIdxW = 8;
   localparam int unsigned TrkZW = 12;
+
+  // One doubling in the logarithm's Q4.8 scale, so that a missing side is
+  // significant only where the other population would have given twice the
+  // minimum count
+  localparam logic [TrkLogW-1:0] TrkSigMargin = 12'd256;
   localparam int unsigned TrkKW = 3;
   localparam int unsigned TrkLevelW = 3;
   localparam int unsigned TrkEstW = 12;

@@ -181,7 +181,7 @@ module nyl_trk_est_side
   assign idx10_s1 = z_index(x10_s1);
   assign idx01_s1 = z_index(x01_s1);
 
-  // Other population at this side's rate, against the minimum count
+  // Other population at this side's rate, against twice the minimum count
   assign excess10_s1 = $signed(
       {2'b00, log_n1_q}
   ) + $signed(
@@ -190,6 +190,8 @@ module nyl_trk_est_side
       {2'b00, log_n0_q}
   ) - $signed(
       {2'b00, log_min_q}
+  ) - $signed(
+      {2'b00, TrkSigMargin}
   );
   assign excess01_s1 = $signed(
       {2'b00, log_n0_q}
@@ -199,6 +201,8 @@ module nyl_trk_est_side
       {2'b00, log_n1_q}
   ) - $signed(
       {2'b00, log_min_q}
+  ) - $signed(
+      {2'b00, TrkSigMargin}
   );
 
   logic         valid_s2_q;
