@@ -373,3 +373,124 @@ directed top-level test. No case is open.
        flush. Firmware learns of the flush from the INPUT_ERROR record,
        which is pushed later.
      - ``fence_meet``
+
+5. Review of the tracking engine plan
+=====================================
+
+The plan of the read-threshold tracking engine was reviewed in the same way
+before its design work, by reviewers hunting in ordinary operation, at
+limits and errors, and against the budgets. The plan was fixed as given in
+the table below. Tests are top-level tests of the engine in ``make test``
+unless another target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The head job went to both the input unit and the estimator, which
+       work on different jobs. Job A (context 5) is in the estimator when
+       the frame of job B (context 9, three planes) arrives, so either B is
+       framed with A's tag and length, or A's counts update context 9 with
+       B's read offset.
+     - high
+     - The register unit offers the input unit the oldest job whose frame
+       has not started. The counts travel with their job's fields, and the
+       estimator takes job fields from nothing else.
+     - ``back_to_back`` (frames of different contexts, plane counts and
+       lengths), ``random_jobs``; every record and context word compared
+       with the model
+   * - T2
+     - The one-sided rule compared error counts across levels. A healthy
+       three-plane page at a raw error rate of 1e-4 had no level with both
+       counts at the minimum and dithered by half a sigma from page to page,
+       and an all-ones page at the optimum stepped the level up on every
+       page.
+     - high
+     - A page is one-sided only when every used side is of one kind, and a
+       missing side counts as absent only where the other side's rate would
+       have given the minimum count, doubled (algorithm specification,
+       section 5.4). Otherwise the page is clean. The minimum count is at
+       least 1.
+     - ``make trk-measure`` (pages of all ones, all zeros and 90% ones at
+       the optimum over 12 pages); ``random_jobs`` (skewed and healthy soft
+       pages against the model); model self-check
+   * - T3
+     - Pairing e10 and e01 of one level on a three-plane page threw most of
+       the information away, so a level 0.4 sigma off had about 4 counts on
+       its weak side and the three-plane target was out of reach. The
+       context's sigma also scaled the step.
+     - high
+     - A three-plane page fits both lines with one slope by least squares
+       over every used side and takes the crossing, with two serial divides
+       per page and without the context's sigma.
+     - ``make trk-measure`` (three-plane tracking); ``random_jobs``
+       (three-plane pages against the model); estimator unit test
+   * - T4
+     - An APB context write held until the estimator's write landed hung APB
+       when the job wrote nothing, and with a full completion queue a held
+       write could stall the pop. An APB write in the cycle of the
+       estimator's read was lost.
+     - high
+     - The estimator reserves its completion entry before it reads the
+       context. Context commands are posted with a busy bit, a write not
+       landed at the estimator's read is held until that job's record is
+       pushed and lands before the next estimator read of that context, and
+       the outcome of a read in the cycle of a write is specified.
+     - ``write_sweep`` (a context write in every cycle around a job's read
+       and write, with a full completion queue), ``meet_sweep``
+   * - T5
+     - The valid flag of a context lived in SRAM, which reset does not
+       clear, so from power-up contents about one context in four looked
+       written and a lookup returned a random offset without an error.
+     - high
+     - 256 valid flops beside the table, cleared by reset and set by a
+       landing APB write. A lookup of an invalid context flags an error and
+       a job on it ends NO_CONTEXT without an update.
+     - ``no_context`` and ``reset`` (lookups and jobs after reset from
+       random memory contents), ``parity``
+   * - T6
+     - Abort had no cut-off at the context write. With a full completion
+       queue, a job that had updated its context and waited with its
+       UPDATED record was reported ABORTED, and a retry applied the page
+       twice.
+     - medium
+     - A job whose context write was issued in or before the abort cycle
+       completes with its own status. Every other job writes nothing.
+     - ``abort_sweep`` (an abort in every cycle of the estimator's job, with
+       a full completion queue)
+   * - T7
+     - An abort that left no job waiting set TREADY low, so the rest of the
+       frame being discarded stuck on the bus until the next submit.
+     - low
+     - TREADY is high while a frame is counted or discarded.
+     - ``abort_frame`` (abort mid-frame with no job behind it)
+   * - T8
+     - One-column frames arrive every 4 to 6 cycles, faster than the
+       estimator's read, compute and write loop, so the input target could
+       not hold.
+     - medium
+     - The input target applies to frames of at least 16 columns. For
+       shorter frames TREADY may drop, and the algorithm specification gives
+       the estimator's cycles per job.
+     - ``one_column`` (back-to-back one-column frames, TREADY-low cycles
+       counted against the estimator's cycles per job), ``throughput``
+   * - T9
+     - An arithmetic shift by the gain rounded toward minus infinity, so
+       with g = 7 an error of almost half a sigma upward never moved the
+       level while a tiny one downward did.
+     - low
+     - Half is added before the shift.
+     - ``gain_sweep`` (updates at every gain shift with positive and
+       negative differences); model self-check
+
+The reviewers also checked and found sound: the sign conventions of e10, e01
+and the estimate, convergence of the hard-read update at gain shift 1 and its
+noise, 16-bit counts, the plane decoding of every level, 1/16-step logarithm
+tables, the lookup stall bounds, the record latency of full pages, the cell
+estimate and the two-macro context table.
