@@ -249,8 +249,11 @@ Signal                                                  Use
 ======================================================  =========================================
 ``u_ctx.u_table`` write port (``wr_en``, ``wr_addr``,   Landing cycle and word of every context
 ``wr_data``)                                            write, for lookups and held writes
-``est_regs_cpl_valid``, ``est_regs_cpl``                Push cycle of each record, for aborts
+``est_regs_cpl_valid``, ``est_regs_cpl``                Push cycle of each record, for aborts and
+                                                        the requests that meet a push
 ``est_ctx_wr_valid``, ``est_ctx_wr_ctx``                Context write cycle, for aborts
+``hist_regs_unknown``                                   Event cycle of ``UNKNOWN_FRAME``, for a
+                                                        clear that meets it
 Unit signals of the microarchitecture specification,    Cover points only
 section 3
 ======================================================  =========================================
@@ -371,6 +374,10 @@ Test                Checks                                                      
                     every cycle
 ``gain_sweep``      Updates at every gain shift with positive and negative              T9
                     differences, steps clipped by ``max_step``
+``meet_sweep``      Submit with 8 jobs outstanding, submit of the oldest job's tag and
+                    pop of the record ahead, each in every cycle around the oldest
+                    job's record push, and an ``ERR_STATUS`` clear in the cycles
+                    around a new ``UNKNOWN_FRAME`` event
 ==================  ==================================================================  ======
 
 Every test also checks every lookup response, the APB timing and the

@@ -142,6 +142,7 @@ module nyl_trk_tb;
       push.status = u_dut.est_regs_cpl.status;
       push_log.push_back(push);
     end
+    if (!in_reset && u_dut.hist_regs_unknown) unknown_cycles.push_back(cycle);
     if (!in_reset && u_dut.est_ctx_wr_valid) begin
       write_log_t write;
       write.cycle = cycle;

@@ -306,14 +306,36 @@ class nyl_trk_env;
   endtask
 
   function void describe(string prefix, nyl_trk_cpl_t cpl);
+    int estimate;
+    int offset;
+    estimate = int'(nyl_trk_offset_t'(cpl.estimate));
+    offset = int'(nyl_trk_offset_t'(cpl.offset));
     note($sformatf("%s tag %0d ctx %0d %s e10 %0d e01 %0d estimate %0d offset %0d", prefix,
-                   cpl.tag, cpl.ctx, StatusNames[cpl.status], cpl.e10, cpl.e01,
-                   $signed(cpl.estimate), $signed(cpl.offset)));
+                   cpl.tag, cpl.ctx, StatusNames[cpl.status], cpl.e10, cpl.e01, estimate,
+                   offset));
+  endfunction
+
+  function void describe_job(nyl_trk_tb_job item, nyl_trk_ctx_t word, bit known);
+    string levels;
+    levels = "";
+    for (int level = 0; level < TrkLevels; level++)
+    if (nyl_trk_level_used(int'(item.job.planes), level))
+      levels = {levels, $sformatf(" [%0d: t %0d e10 %0d e01 %0d]", level,
+                                  nyl_trk_level_offset(item.job, level), item.page.e10[level],
+                                  item.page.e01[level])};
+    note($sformatf("  job planes %0d cols %0d update %0b read_offset %0d min_err %0d n0 %0d n1 %0d%s",
+                   item.job.planes, item.job.cols, item.job.update, int'(item.job.read_offset),
+                   item.job.min_err, item.page.n0, item.page.n1, levels));
+    if (known) note($sformatf("  context before the job: offset %0d gain %0d sigma %0d max_step %0d lower %0d upper %0d pages %0d",
+                   int'(nyl_trk_offset_t'(word.offset)), word.gain, word.sigma, word.max_step,
+                   int'(nyl_trk_dac_t'(word.lower)), int'(nyl_trk_dac_t'(word.upper)), word.pages));
   endfunction
 
   // Pop the head and compare it with the model. Returns 0 when empty.
-  task pop_record(output bit popped, output nyl_trk_cpl_t got);
+  task pop_record(output bit popped, output nyl_trk_cpl_t got, input longint unsigned at = 0);
     bit [31:0] head[3];
+    nyl_trk_ctx_t word;
+    bit known;
     nyl_trk_cpl_t expected;
     nyl_trk_tb_job item;
     fw.get();
@@ -327,7 +349,8 @@ class nyl_trk_env;
     end
     reg_read(TrkRegCplHead1, head[1]);
     reg_read(TrkRegCplHead2, head[2]);
-    reg_write(TrkRegCplPop, $urandom);
+    if (at != 0 && apb.done_cycle + 3 > at) fail($sformatf("pop at cycle %0d placed too late", at));
+    reg_write(TrkRegCplPop, $urandom, 1'b0, 4'hF, at);
     popped = 1'b1;
     progress();
     if (head[0][30:19] != 0 || head[2][15:12] != 0 || head[2][31:28] != 0)
@@ -354,6 +377,8 @@ class nyl_trk_env;
       model.jobs[0].aborted = 1'b1;
       model.jobs[0].page.aborted = 1'b1;
     end
+    known = model.records.size() == 0;
+    word = model.words[item.job.ctx];
     if (model.records.size() == 0 && !model.complete(expected))
       fail($sformatf("model cannot complete tag %0d", item.job.tag));
     void'(model.head(expected));
@@ -365,6 +390,7 @@ class nyl_trk_env;
     if (got !== expected) begin
       describe("got     ", got);
       describe("expected", expected);
+      describe_job(item, word, known);
       fail($sformatf("record of tag %0d differs from the model", item.job.tag));
     end
     fw.put();
@@ -551,8 +577,8 @@ class nyl_trk_env;
       fail($sformatf("context %0d: perr %0b, expected %0b", ctx, perr, model.perr[ctx]));
     if (word_known[ctx] && word !== model.words[ctx])
       fail($sformatf("context %0d: word 0x%016h, expected 0x%016h (offset %0d, expected %0d)",
-                     ctx, word, model.words[ctx], $signed(word.offset),
-                     $signed(model.words[ctx].offset)));
+                     ctx, word, model.words[ctx], int'(nyl_trk_offset_t'(word.offset)),
+                     int'(nyl_trk_offset_t'(model.words[ctx].offset))));
   endtask
 
   task check_all_contexts();

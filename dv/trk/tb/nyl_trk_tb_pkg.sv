@@ -104,6 +104,7 @@ package nyl_trk_tb_pkg;
   push_log_t push_log[$];
   write_log_t est_write_log[$];
   write_log_t table_write_log[$];
+  longint unsigned unknown_cycles[$];
 
   // Table contents as landed at the write port of the table
   nyl_trk_ctx_t landed_word[TrkContexts];
@@ -143,6 +144,7 @@ package nyl_trk_tb_pkg;
   `include "nyl_trk_tb_tests.svh"
   `include "nyl_trk_tb_tests_sweep.svh"
   `include "nyl_trk_tb_tests_timing.svh"
+  `include "nyl_trk_tb_tests_meet.svh"
   `include "nyl_trk_tb_run.svh"
 
 endpackage

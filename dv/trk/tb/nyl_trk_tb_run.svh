@@ -23,6 +23,7 @@ task automatic run_test(nyl_trk_env env);
     "throughput":    test_throughput(env);
     "latency":       test_latency(env);
     "gain_sweep":    test_gain_sweep(env);
+    "meet_sweep":    test_meet_sweep(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;
