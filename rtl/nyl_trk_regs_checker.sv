@@ -303,6 +303,131 @@ module nyl_trk_regs_checker
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable_q));
 
+  // ===========================================================================
+  // Formal proof properties, tracked job life cycle
+  // ===========================================================================
+
+  // One job at a time is followed from its submit to the pop of its record,
+  // with counts kept from the unit ports only. The proof in dv/trk/formal
+  // tracks any fixed tag instead of the next one accepted. The head record is
+  // read by an upward name, so this section needs no new ports.
+  logic [     TrkTagW-1:0] track_tag_q;
+  logic [     TrkTagW-1:0] track_tag;
+  logic [TrkQueueCntW-1:0] track_outstanding_q;
+  logic [TrkQueueCntW-1:0] track_untaken_q;
+  logic [TrkQueueCntW-1:0] track_records_q;
+  logic                    track_active;
+  logic                    track_accept;
+  logic                    track_handed;
+  logic                    track_complete;
+  logic                    track_job_live_q;
+  logic                    track_job_taken_q;
+  logic [TrkQueueCntW-1:0] track_job_ahead_q;
+  logic [TrkQueueCntW-1:0] track_take_ahead_q;
+  logic                    track_record_live_q;
+  logic [TrkQueueCntW-1:0] track_record_ahead_q;
+  logic [     TrkTagW-1:0] track_head_tag;
+
+  assign track_active = track_job_live_q || track_record_live_q;
+  assign track_tag = track_active ? track_tag_q : pwdata[TrkTagW-1:0];
+  assign track_accept = submit_ok && pwdata[TrkTagW-1:0] == track_tag;
+  assign track_handed = track_active && hist_regs_offer_take &&
+      regs_hist_offer.job.tag == track_tag_q;
+  assign track_complete = track_active && job_push && est_regs_cpl_tag == track_tag_q;
+  assign track_head_tag = nyl_trk_regs.cpl_head.tag;
+
+  // Interface counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_tag_q         <= '0;
+      track_outstanding_q <= '0;
+      track_untaken_q     <= '0;
+      track_records_q     <= '0;
+    end else begin
+      track_tag_q <= track_tag;
+      track_outstanding_q <= track_outstanding_q + TrkQueueCntW'(submit_ok) -
+          TrkQueueCntW'(job_push);
+      track_untaken_q     <= track_untaken_q + TrkQueueCntW'(submit_ok) -
+          TrkQueueCntW'(hist_regs_offer_take);
+      track_records_q <= track_records_q + TrkQueueCntW'(job_push) - TrkQueueCntW'(pop_ok);
+    end
+  end
+
+  // Job in the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_job_live_q   <= 1'b0;
+      track_job_taken_q  <= 1'b0;
+      track_job_ahead_q  <= '0;
+      track_take_ahead_q <= '0;
+    end else if (track_accept) begin
+      track_job_live_q   <= 1'b1;
+      track_job_taken_q  <= 1'b0;
+      track_job_ahead_q  <= track_outstanding_q - TrkQueueCntW'(job_push);
+      track_take_ahead_q <= track_untaken_q - TrkQueueCntW'(hist_regs_offer_take);
+    end else begin
+      if (track_complete) begin
+        track_job_live_q <= 1'b0;
+      end else if (job_push && track_job_ahead_q != '0) begin
+        track_job_ahead_q <= track_job_ahead_q - 1'b1;
+      end
+      if (track_complete) begin
+        track_job_taken_q <= 1'b0;
+      end else if (track_handed) begin
+        track_job_taken_q <= 1'b1;
+      end else if (hist_regs_offer_take && track_take_ahead_q != '0) begin
+        track_take_ahead_q <= track_take_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  // Record in the completion queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_record_live_q  <= 1'b0;
+      track_record_ahead_q <= '0;
+    end else if (!track_record_live_q) begin
+      if (track_complete) begin
+        track_record_live_q  <= 1'b1;
+        track_record_ahead_q <= track_records_q - TrkQueueCntW'(pop_ok);
+      end
+    end else if (pop_ok) begin
+      if (track_record_ahead_q == '0) begin
+        track_record_live_q <= 1'b0;
+      end else begin
+        track_record_ahead_q <= track_record_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  a_track_complete_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push && track_job_live_q |->
+                   (est_regs_cpl_tag == track_tag_q) == (track_job_ahead_q == '0));
+
+  a_track_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n) track_complete |-> track_job_live_q);
+
+  a_track_take_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hist_regs_offer_take && track_job_live_q && !track_job_taken_q |->
+                   (regs_hist_offer.job.tag == track_tag_q) == (track_take_ahead_q == '0));
+
+  a_track_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_handed |-> track_job_live_q && !track_job_taken_q);
+
+  a_track_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_job_live_q && !track_job_taken_q |-> regs_hist_offer_valid);
+
+  a_track_record_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_record_live_q && track_record_ahead_q == '0 |->
+                   cpl_count_q != '0 && track_head_tag == track_tag_q);
+
+  a_track_records_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_count_q == track_records_q);
+
 endmodule
 
 bind nyl_trk_regs nyl_trk_regs_checker u_checker (
