@@ -190,6 +190,97 @@ module nyl_trk_ctx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    !lkp_rsp_valid || !lkp_rsp_error || lkp_rsp_offset == '0);
 
+  // ===========================================================================
+  // Formal proof properties, held writes, commands and lookup wait
+  // ===========================================================================
+
+  // The lookup request is read by an upward name, so this section needs no
+  // new ports. The counts saturate, which keeps the wait bound sound.
+  localparam int unsigned WaitCountW = 3;
+  localparam logic [WaitCountW-1:0] WaitCountMax = '1;
+
+  logic                  formal_cmd_out_q;
+  logic [           1:0] formal_cmd_age_q;
+  logic                  formal_lkp_stall;
+  logic [           1:0] formal_port_reads;
+  logic [WaitCountW-1:0] formal_stall_count;
+  logic [WaitCountW-1:0] formal_read_count;
+  logic [WaitCountW-1:0] formal_stall_count_q;
+  logic [WaitCountW-1:0] formal_read_count_q;
+
+  assign formal_lkp_stall  = nyl_trk_ctx.lkp_valid & ~lkp_ready & ready_q;
+  assign formal_port_reads = 2'(est_rd_grant) + 2'(apb_rd_take);
+
+  always_comb begin
+    formal_stall_count = formal_stall_count_q;
+    if (formal_lkp_stall && formal_stall_count_q != WaitCountMax) begin
+      formal_stall_count = formal_stall_count_q + 1'b1;
+    end
+    if ({1'b0, formal_read_count_q} + WaitCountW'(formal_port_reads) > {1'b0, WaitCountMax}) begin
+      formal_read_count = WaitCountMax;
+    end else begin
+      formal_read_count = formal_read_count_q + WaitCountW'(formal_port_reads);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      formal_cmd_out_q     <= 1'b0;
+      formal_cmd_age_q     <= '0;
+      formal_stall_count_q <= '0;
+      formal_read_count_q  <= '0;
+    end else begin
+      formal_cmd_out_q <= regs_ctx_cmd_valid | (formal_cmd_out_q & ~ctx_regs_cmd_done);
+      if (regs_ctx_cmd_valid) begin
+        formal_cmd_age_q <= 2'd1;
+      end else if (formal_cmd_out_q && formal_cmd_age_q != '1) begin
+        formal_cmd_age_q <= formal_cmd_age_q + 1'b1;
+      end
+      if (lkp_take || !nyl_trk_ctx.lkp_valid) begin
+        formal_stall_count_q <= '0;
+        formal_read_count_q  <= '0;
+      end else begin
+        formal_stall_count_q <= formal_stall_count;
+        formal_read_count_q  <= formal_read_count;
+      end
+    end
+  end
+
+  a_hold_no_land :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_wr_land |->
+                   !(est_rd_grant && est_ctx_rd_ctx == regs_ctx_cmd.ctx) &&
+                   !(est_ctx_hold && est_ctx_hold_ctx == regs_ctx_cmd.ctx));
+
+  a_waiting_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   est_ctx_rd_valid && apb_wr_wait && regs_ctx_cmd.ctx == est_ctx_rd_ctx |->
+                   apb_wr_land);
+
+  a_land_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_wr_land |->
+                   wr_en && wr_ctx == regs_ctx_cmd.ctx && wr_word == regs_ctx_cmd.word &&
+                   !est_ctx_wr_valid);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_regs_cmd_done |-> formal_cmd_out_q);
+
+  a_command_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   formal_cmd_out_q |-> ctx_regs_cmd_done != cmd_wait_q);
+
+  a_write_waits_for_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_wr_wait && !est_ctx_wr_valid &&
+                   !(est_ctx_hold && est_ctx_hold_ctx == regs_ctx_cmd.ctx) |-> apb_wr_land);
+
+  a_read_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   formal_cmd_out_q && !regs_ctx_cmd.write && formal_cmd_age_q == 2'd2 |->
+                   ctx_regs_cmd_done);
+
+  a_lookup_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) formal_stall_count <= formal_read_count);
+
 endmodule
 
 bind nyl_trk_ctx nyl_trk_ctx_checker u_checker (
