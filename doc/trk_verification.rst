@@ -408,3 +408,132 @@ Cover point             Event
 ``short_frame_c``       TLAST before the job's last beat
 ``long_frame_c``        Job's last beat without TLAST
 ======================  =========================================================================
+
+5. Formal proofs
+================
+
+Two units are proven with SymbiYosys at the engine's own sizes, which are
+already small: ``nyl_trk_regs`` with job and completion queues of 8 entries,
+and ``nyl_trk_ctx`` with the full table of 256 contexts. Each harness in
+``dv/trk/formal`` instantiates one unit with free inputs and constrains its
+neighbours only by the contract of the microarchitecture specification,
+section 3. It follows one tag or one context, chosen by a free input that is
+held for the whole trace, so every tag or context is covered. Reset may be
+asserted in any cycle after the first. Yosys reads the harness with
+``read_slang``, so the proof properties are immediate assertions (``p_*``),
+proven together with induction invariants (``h_*``). Every property is also
+a concurrent assertion of the unit's bound checker and runs in every
+simulation. ``make formal-trk`` runs every proof and cover run, and a run
+that fails, ends undecided or exceeds 600 s fails the target.
+
+The neighbour contracts of the two harnesses are given in the table below.
+
+===================  ===================================================================
+Harness              Contract
+===================  ===================================================================
+``nyl_trk_regs``     The APB4 master holds its request from setup to ``pready`` and
+                     starts no access without a setup phase. ``nyl_trk_hist`` takes only
+                     an offered job. The estimator reserves only with room and without
+                     a reservation, pushes only into its reservation while a taken job
+                     is outstanding, and its record carries the tag and context of the
+                     oldest taken job (``a_push_in_order`` in simulation).
+``nyl_trk_ctx``      The estimator reads once per job while it holds nothing, keeps a
+                     refused read and its context, holds the granted context from the
+                     cycle after the grant until its record push (a free input), and
+                     writes only the held context in its push cycle. APB commands come
+                     one at a time with their fields held until done. Lookups are
+                     free.
+===================  ===================================================================
+
+5.1 Proofs
+----------
+
+The proofs and cover runs are given in the table below. Runtimes are wall
+times of one ``make -j2 formal-trk`` run on a shared 8-core machine with a
+load average of about 20. The whole target took 37 s.
+
+==========================  ======================  ===================================  ======================  ==================
+Target                      Unit                    Property                             Engine and depth        Result
+==========================  ======================  ===================================  ======================  ==================
+``formal-trk_regs``         ``nyl_trk_regs``, one   Each submit completes once and in    smtbmc, yices,          Proven, 21 s
+                            tracked tag             order, records reach ``CPL_HEAD0``   k-induction, depth 4
+                                                    in order, records plus reservations
+                                                    stay within the queue
+``formal-trk_ctx``          ``nyl_trk_ctx``, one    No APB write lands on a held         smtbmc, yices,          Proven, 2 s
+                            tracked context         context, a waiting write lands       k-induction, depth 4
+                                                    before the grant, no command is
+                                                    lost, lookup wait and latency
+``formal-trk_regs_cover``   ``nyl_trk_regs``        Cover points of section 5.3          smtbmc, yices,          All reached, 30 s
+                                                                                         cover, depth 34
+``formal-trk_ctx_cover``    ``nyl_trk_ctx``         Cover points of section 5.3          smtbmc, yices,          All reached, 2 s
+                                                                                         cover, depth 12
+==========================  ======================  ===================================  ======================  ==================
+
+5.2 Properties
+--------------
+
+The properties and the checker assertions that carry them in simulation are
+given in the table below. The register checker follows the next job
+accepted instead of a fixed tag, and the context checker states the held
+write rules for every context at once.
+
+===========================  =================================  ==========================================================
+Property                     Checker assertion                  Rule
+===========================  =================================  ==========================================================
+``p_complete_in_order``      ``a_track_complete_in_order``      A push is the tracked job's exactly when every job
+                                                                submitted before it has been pushed
+``p_complete_once``          ``a_track_complete_once``          The tracked tag is pushed only while its job is outstanding
+``p_take_in_order``          ``a_track_take_in_order``          Offers are taken in submission order
+``p_take_once``              ``a_track_take_once``              The tracked job is taken once
+``p_take_offered``           ``a_track_take_offered``           A job not yet taken keeps the offer valid
+``p_record_at_head``         ``a_track_record_at_head``         The tracked record is at ``CPL_HEAD0`` once the records
+                                                                ahead of it are popped
+``p_records_counted``        ``a_track_records_counted``        The record count follows every push and pop, also when
+                                                                both fall in one cycle
+``p_reservations_bounded``   ``a_reservations_bounded``         Records plus reservations never exceed 8, with one
+                                                                reservation at most
+``p_room``                   ``a_room``                         ``regs_est_cpl_room`` is high exactly when records plus
+                                                                reservations are below 8
+``p_hold_no_land``           ``a_hold_no_land``                 No APB write lands on a context in the cycle of the
+                                                                estimator's grant for it or while the estimator holds it
+``p_waiting_write_first``    ``a_est_read_no_waiting_write``    The estimator is not granted a context while an APB write
+                                                                to it waits
+``p_waiting_write_lands``    ``a_waiting_write_lands``          An APB write waiting when the estimator requests its
+                                                                context lands in that cycle
+``p_land_writes``            ``a_land_writes``                  A landing APB write writes its word to its context
+``p_done_once``              ``a_done_once``                    ``ctx_regs_cmd_done`` comes only for an outstanding command
+``p_command_kept``           ``a_command_kept``                 An outstanding command waits until its done
+``p_write_waits_for_hold``   ``a_write_waits_for_hold``         An APB write waits only for an estimator write or a hold
+                                                                of its context
+``p_read_done_bound``        ``a_read_done_bound``              An APB read is done at most 2 cycles after its command
+``p_lookup_wait``            ``a_lookup_wait``                  The cycles a lookup waits never exceed the estimator and
+                                                                APB reads of the table in those cycles
+``p_lookup_latency``         ``a_lookup_latency``               ``lkp_rsp_valid`` is high exactly 3 cycles after every
+                                                                accepted lookup
+===========================  =================================  ==========================================================
+
+The lookup wait is counted from the second cycle out of reset, because
+``lkp_ready`` is low in the first. The counts
+saturate at 7, which keeps the bound sound for longer waits. With free
+estimator and APB traffic a lookup can wait without limit, so the bound is
+stated per read rather than as a number of cycles.
+
+5.3 Cover points
+----------------
+
+The cover points are given in the table below with the step at which each
+was first reached.
+
+============================  ================================================================  ====
+Cover point                   Event                                                             Step
+============================  ================================================================  ====
+``c_record_popped``           Pop of the tracked record                                         11
+``c_complete_behind``         Push of the tracked job with another job outstanding              12
+``c_full_reserved``           Seven records in the completion queue and a reservation held      30
+``c_push_pop``                Push and pop in one cycle with seven records queued               32
+``c_write_first``             Grant of the tracked context after a waiting APB write landed     2
+``c_held_write_lands``        APB write issued during a hold of its context, landing after it   3
+``c_read_after_est``          APB read done 2 cycles after its command, behind an estimator     3
+                              read
+``c_lookup_stalled_twice``    Lookup accepted after waiting 2 cycles                            4
+============================  ================================================================  ====
