@@ -5,7 +5,9 @@
 
 # The whole block is synthesized and timed as nyl_top. A layout takes one unit
 # at a time (NYL_UNIT), because the flow's clock tree and router steps do not
-# finish on the whole block within the run limits.
+# finish on the whole block within the run limits. The tracking engine
+# (nyl_trk_top) is a design of its own, with its own file list, and is
+# synthesized and laid out whole.
 
 NYL_SYN   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 NYL_RTL   ?= $(abspath $(NYL_SYN)/../rtl)
@@ -29,6 +31,7 @@ NYL_PARAMS_nyl_term       = Lanes $(NYL_LANES)
 NYL_PARAMS_nyl_banks      = Lanes $(NYL_LANES) EarlyDecision $(NYL_ED)
 NYL_PARAMS_nyl_out        = Lanes $(NYL_LANES)
 NYL_PARAMS_nyl_code_table =
+NYL_PARAMS_nyl_trk_top    =
 
 # Macros each unit holds
 NYL_MACROS_nyl_top        = fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
@@ -36,6 +39,7 @@ NYL_MACROS_nyl_core       = fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
 NYL_MACROS_nyl_cnu        = fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
 NYL_MACROS_nyl_banks      = fakeregfile_128x64
 NYL_MACROS_nyl_code_table = fakeregfile_128x64
+NYL_MACROS_nyl_trk_top    = fakeregfile_128x64
 
 # Floorplan utilization in percent, lower where macros and their halos sit
 NYL_UTIL_nyl_top          = 35
@@ -48,15 +52,20 @@ NYL_UTIL_nyl_term         = 45
 NYL_UTIL_nyl_banks        = 25
 NYL_UTIL_nyl_out          = 45
 NYL_UTIL_nyl_code_table   = 25
+NYL_UTIL_nyl_trk_top      = 40
 
 NYL_UNITS := nyl_top nyl_jobq nyl_ingest nyl_core nyl_sched nyl_cnu nyl_term nyl_banks \
-             nyl_out nyl_code_table
+             nyl_out nyl_code_table nyl_trk_top
+
+# File list of each design, the decoder's unless listed
+NYL_LIST_nyl_trk_top      = nyl_trk.f
 
 ifeq ($(filter $(NYL_UNIT),$(NYL_UNITS)),)
 $(error unknown unit $(NYL_UNIT))
 endif
 
 NYL_MACROS := $(NYL_MACROS_$(NYL_UNIT))
+NYL_LIST   := $(or $(NYL_LIST_$(NYL_UNIT)),nyl.f)
 
 # -----------------------------------------------------------------------------
 # Design
@@ -67,7 +76,12 @@ export DESIGN_NAME        = $(NYL_UNIT)
 export DESIGN_NICKNAME    = $(NYL_UNIT)
 export FLOW_VARIANT       = lanes$(NYL_LANES)_ed$(NYL_ED)_soft$(NYL_SOFT)
 
-NYL_SOURCES := $(shell sed -e 's://.*::' -e 's:#.*::' $(NYL_RTL)/nyl.f)
+# The engine takes none of the decoder's parameters
+ifeq ($(NYL_UNIT),nyl_trk_top)
+export FLOW_VARIANT       = base
+endif
+
+NYL_SOURCES := $(shell sed -e 's://.*::' -e 's:#.*::' $(NYL_RTL)/$(NYL_LIST))
 
 export VERILOG_FILES      = $(addprefix $(NYL_RTL)/,$(NYL_SOURCES))
 export SDC_FILE           = $(NYL_SYN)/constraint.sdc

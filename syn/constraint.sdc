@@ -36,6 +36,7 @@ set insertion_delays {
   nyl_banks       200
   nyl_out         120
   nyl_code_table  150
+  nyl_trk_top     100
 }
 set clk_latency [dict get $insertion_delays $design]
 
@@ -82,6 +83,8 @@ set_load 4 [all_outputs]
 # At the top, rst_n is asserted and released with no relation to clk and
 # reaches only the two flops of nyl_rst_sync, which resolve its release. A
 # unit's rst_n is that synchronized reset, so it is timed like any other input.
-if {$design eq "nyl_top"} {
+# The tracking engine's top has its own nyl_rst_sync and takes the same
+# exception.
+if {$design in {nyl_top nyl_trk_top}} {
   set_false_path -from [get_ports rst_n]
 }

@@ -223,6 +223,148 @@ gls-decode: gls-netlist
 	echo "gls-decode: $(words $(GLS_TESTS)) tests passed"
 
 # =============================================================================
+# Tracking engine
+# =============================================================================
+
+# The engine is synthesized, timed and laid out whole, in its own work folder
+# with its own copy of the timing script. Synthesis runs on TRK_SYN_CORES and
+# the layout on PNR_CORES. The gate-level runs take the netlist of synth-trk.
+TRK_UNIT      := nyl_trk_top
+TRK_WORK      := $(BUILD)/impl-trk
+TRK_SYN_WORK  := $(TRK_WORK)/syn
+TRK_PNR_WORK  ?= $(TRK_WORK)/pnr
+TRK_GLS_WORK  := $(TRK_WORK)/gls
+TRK_STA_TCL   := $(TRK_WORK)/sta.tcl
+TRK_SYN_CORES ?= 2
+
+# One flow invocation of the engine: work folder. Its flow folders are
+# <work>/<kind>/asap7/nyl_trk_top/base.
+trk_flow = cd $(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+             -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(SYN_CONFIG) \
+             WORK_HOME=$(1) \
+             NYL_RTL=$(ROOT)/rtl \
+             NYL_UNIT=$(TRK_UNIT)
+trk_dir  = $(1)/$(2)/asap7/$(TRK_UNIT)/base
+
+TRK_NET       := $(call trk_dir,$(TRK_SYN_WORK),results)/1_2_yosys.v
+
+.PHONY: synth-trk pnr-trk trk-netlist
+
+$(TRK_SYN_WORK) $(TRK_PNR_WORK) $(TRK_GLS_WORK):
+	mkdir -p $@
+
+$(TRK_STA_TCL): $(SYN_MK) | $(TRK_SYN_WORK)
+	$(file > $@,$(value SYN_STA_SCRIPT))
+	@echo "wrote $@"
+
+# Synthesis and static timing at both corners, with setup judged and hold
+# reported only, and the cell count against the layout limit. Both checks
+# run, so the timing is reported also when the count is above the limit.
+synth-trk: check-flow $(TRK_STA_TCL) | $(TRK_SYN_WORK)
+	rm -f $(TRK_SYN_WORK)/synth_summary.txt
+	$(call trk_flow,$(TRK_SYN_WORK)) NUM_CORES=$(TRK_SYN_CORES) synth
+	$(call trk_flow,$(TRK_SYN_WORK)) NUM_CORES=$(TRK_SYN_CORES) run RUN_SCRIPT=$(TRK_STA_TCL) \
+	  RUN_LOG_NAME_STEM=sta_synth NYL_STAGE=synth NYL_SUMMARY=$(TRK_SYN_WORK)/synth_summary.txt
+	failed=0; \
+	  $(PYTHON) $(SYN_CHECK) $(TRK_SYN_WORK)/synth_summary.txt \
+	    --reports $(call trk_dir,$(TRK_SYN_WORK),reports) || failed=1; \
+	  $(PYTHON) $(SYN_CHECK) --max-cells $(PNR_MAX_CELLS) \
+	    --synth-stat $(call trk_dir,$(TRK_SYN_WORK),reports)/synth_stat.txt || failed=1; \
+	  exit $$failed
+
+# The whole engine to a routed design, judged as the decoder's units are. The
+# work folder can be moved out of the build folder with TRK_PNR_WORK.
+pnr-trk: check-flow $(TRK_STA_TCL) | $(TRK_PNR_WORK)
+	rm -f $(TRK_PNR_WORK)/summary.txt
+	$(call trk_flow,$(TRK_PNR_WORK)) synth
+	$(PYTHON) $(SYN_CHECK) --max-cells $(PNR_MAX_CELLS) \
+	  --synth-stat $(call trk_dir,$(TRK_PNR_WORK),reports)/synth_stat.txt
+	$(call trk_flow,$(TRK_PNR_WORK)) NUM_CORES=$(PNR_CORES) route
+	$(call trk_flow,$(TRK_PNR_WORK)) run RUN_SCRIPT=$(TRK_STA_TCL) \
+	  RUN_LOG_NAME_STEM=sta_route NYL_STAGE=route NYL_SUMMARY=$(TRK_PNR_WORK)/summary.txt
+	$(PYTHON) $(SYN_CHECK) $(TRK_PNR_WORK)/summary.txt \
+	  --reports $(call trk_dir,$(TRK_PNR_WORK),reports)
+
+# The netlist of synth-trk, brought up to date by the flow if the sources
+# changed
+trk-netlist: check-flow | $(TRK_SYN_WORK)
+	$(call trk_flow,$(TRK_SYN_WORK)) NUM_CORES=$(TRK_SYN_CORES) synth
+	@test -f $(TRK_NET) || { echo "no netlist at $(TRK_NET)"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Tracking engine gate-level runs
+# -----------------------------------------------------------------------------
+
+# Icarus starts every flop and macro word unknown and runs reset, register
+# reads, a context write and one hard-read job. Verilator runs one top-level
+# test of the engine's testbench with every flop and macro word random, built
+# under NYL_NETLIST so that the testbench checks at the ports only. Both fail
+# on an unknown control output, a mismatch or a time-out. The expected ID
+# value is read from the register table of the engine's interface
+# specification.
+TRK_GLS_TB      := $(ROOT)/dv/trk/gls/nyl_trk_gls_tb.sv
+TRK_GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/\1/p' \
+                     $(ROOT)/doc/trk_interface.rst)
+TRK_GLS_MACRO   := $(GLS_MACROS)/fakeregfile_128x64.sv
+TRK_GLS_TIMEOUT ?= 1800
+
+# The top-level test as test:seed, the smoke run of the engine's test list
+TRK_GLS_TEST    := smoke:2
+TRK_GLS_VDIR    := $(TRK_GLS_WORK)/verilator
+TRK_GLS_FLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_trk_tb \
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: gls-trk gls-trk-x gls-trk-top
+
+gls-trk: gls-trk-x gls-trk-top
+	@echo "gls-trk: every run passed"
+
+gls-trk-x: trk-netlist | $(TRK_GLS_WORK)
+	command -v iverilog >/dev/null || { echo "missing tool: iverilog"; exit 1; }
+	@test $(words $(TRK_GLS_ID)) -eq 1 || { echo "no single ID value in doc/trk_interface.rst"; exit 1; }
+	@test -f $(TRK_GLS_MACRO) || { echo "no macro model at $(TRK_GLS_MACRO)"; exit 1; }
+	iverilog -g2012 -o $(TRK_GLS_WORK)/nyl_trk_gls_tb -s nyl_trk_gls_tb -DNYL_MACRO_X_START \
+	  -P nyl_trk_gls_tb.ID_VALUE=32\'h$(TRK_GLS_ID) \
+	  $(TRK_GLS_TB) $(TRK_NET) $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v \
+	  $(TRK_GLS_MACRO) > $(TRK_GLS_WORK)/compile_x.log 2>&1 \
+	  || { tail -n 40 $(TRK_GLS_WORK)/compile_x.log; exit 1; }
+	cd $(TRK_GLS_WORK) && timeout $(TRK_GLS_TIMEOUT) vvp -n nyl_trk_gls_tb > x.log 2>&1 \
+	  || { tail -n 40 x.log; exit 1; }
+	tail -n 5 $(TRK_GLS_WORK)/x.log
+	grep -q "^GLS PASS" $(TRK_GLS_WORK)/x.log
+
+# The platform's flop cells are replaced by the models of dv/gls, as in the
+# decoder's netlist build, and the build fails on any other sequential cell
+$(TRK_GLS_VDIR)/Vnyl_tb: $(TRK_NET) $(wildcard $(ROOT)/dv/trk/tb/*) \
+                         $(wildcard $(ROOT)/dv/trk/model/*) $(ROOT)/rtl/nyl_trk_pkg.sv \
+                         $(ROOT)/dv/gls/nyl_gls.vlt $(ROOT)/dv/gls/nyl_gls_flops.sv
+	test -f "$(SIM_CELLS)/empty.v" || { echo "no cell models in '$(SIM_CELLS)'"; exit 1; }
+	sequential="$$(grep -oE '^ +(DFF|SDF|DHL|DLL|ICG)[A-Za-z0-9]*_ASAP7_75t_R ' $(TRK_NET) \
+	  | tr -d ' ' | sort -u)"; \
+	  for cell in $$sequential; do \
+	    case " $(SIM_FLOPS) " in *" $$cell "*) ;; *) echo "no flop model for $$cell"; exit 1;; esac; \
+	  done
+	mkdir -p $(TRK_GLS_VDIR)
+	verilator $(TRK_GLS_FLAGS) +define+NYL_NETLIST -Mdir $(TRK_GLS_VDIR) -o Vnyl_tb \
+	  $(ROOT)/dv/trk/tb/nyl_trk_tb.vlt $(ROOT)/dv/gls/nyl_gls.vlt $(ROOT)/rtl/nyl_trk_pkg.sv \
+	  $(TRK_NET) $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(SIM_CELLS)/*RVT*.v)) \
+	  $(SIM_CELLS)/empty.v $(ROOT)/dv/gls/nyl_gls_flops.sv $(TRK_GLS_MACRO) \
+	  -F $(ROOT)/dv/trk/tb/nyl_trk_tb.f \
+	  > $(TRK_GLS_VDIR)/build.log 2>&1 || { tail -n 40 $(TRK_GLS_VDIR)/build.log; exit 1; }
+
+# The last result line of the log decides, as in the test lists
+gls-trk-top: trk-netlist
+	$(MAKE) --no-print-directory -C $(ROOT) $(TRK_GLS_VDIR)/Vnyl_tb
+	test=$(word 1,$(subst :, ,$(TRK_GLS_TEST))); seed=$(word 2,$(subst :, ,$(TRK_GLS_TEST))); \
+	  log=$(TRK_GLS_WORK)/top_$${test}_$$seed.log; \
+	  (cd $(ROOT) && timeout $(TRK_GLS_TIMEOUT) stdbuf -oL $(TRK_GLS_VDIR)/Vnyl_tb +TEST=$$test \
+	    +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1) \
+	  || { tail -n 20 $$log; exit 1; }; \
+	  tail -n 5 $$log; \
+	  test "$$(grep -E '^TEST (PASSED|FAILED)' $$log | tail -n 1)" = "TEST PASSED"
+
+# =============================================================================
 # Timing and summary script
 # =============================================================================
 
