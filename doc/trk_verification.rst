@@ -211,11 +211,11 @@ The components of the testbench are given in the table below.
 =====================  ==========================================================================
 Component              Function
 =====================  ==========================================================================
-APB master             Random idle cycles between transfers. Checks that ``pready`` and
-                       ``pslverr`` are low in the setup and first access cycles and that
-                       every transfer has exactly one wait state, except across a reset.
-                       A transfer can be placed so that its first access cycle falls in a
-                       given cycle.
+APB master             Random idle cycles between transfers, or none within a burst.
+                       Checks that ``pready`` and ``pslverr`` are low in the setup and
+                       first access cycles and that every transfer has exactly one wait
+                       state, except across a reset. A transfer can be placed so that its
+                       first access cycle falls in a given cycle.
 Stream source          Sends the frames of the page model with random ``s_axis_tvalid``
                        gaps, or with none, and can place a frame's first beat in a given
                        cycle. Beats after the first carry a random ``s_axis_tid``.
@@ -403,6 +403,8 @@ Cover point             Event
 ``held_write_c``        APB write command to the context the estimator holds
 ``forwarded_read_c``    Table read and write of the same context in one cycle
 ``lookup_stall_c``      Lookup request with ``lkp_ready`` low
+``apb_back_to_back_c``  APB setup in the cycle after a transfer completes
+``pop_push_c``          Pop whose first access cycle is the cycle of a record push
 ``completion_full_c``   Page waiting while the completion queue has no room
 ``wrong_tag_c``         Frame discarded for its tag
 ``short_frame_c``       TLAST before the job's last beat

@@ -17,6 +17,9 @@ class nyl_trk_apb_bfm;
   longint unsigned access_cycle;
   longint unsigned done_cycle;
   int transfers;
+  // Transfers of a burst follow each other with no idle cycle
+  bit in_burst;
+  bit burst_started;
 
   function new(virtual nyl_trk_apb_if vif_handle, virtual nyl_trk_ctrl_if ctrl_handle);
     vif = vif_handle;
@@ -39,14 +42,17 @@ class nyl_trk_apb_bfm;
                 output bit [31:0] rdata, output bit slverr, input longint unsigned at = 0);
     longint unsigned resets;
     int waits;
-    key.get();
-    @(posedge vif.clk);
-    if (at != 0) begin
-      if (cycle + 2 > at) fail($sformatf("APB access at cycle %0d asked for too late", at));
-      while (cycle + 2 < at) @(posedge vif.clk);
-    end else begin
-      repeat ($urandom_range(idle_max)) @(posedge vif.clk);
+    if (!in_burst) key.get();
+    if (!in_burst || !burst_started) begin
+      @(posedge vif.clk);
+      if (at != 0) begin
+        if (cycle + 2 > at) fail($sformatf("APB access at cycle %0d asked for too late", at));
+        while (cycle + 2 < at) @(posedge vif.clk);
+      end else begin
+        repeat ($urandom_range(idle_max)) @(posedge vif.clk);
+      end
     end
+    burst_started = in_burst;
 
     // Setup
     setup_cycle = cycle + 1;
@@ -83,9 +89,24 @@ class nyl_trk_apb_bfm;
     if ($isunknown(vif.pslverr) || (!write && $isunknown(vif.prdata)))
       fail($sformatf("APB %s of 0x%03h completed with unknown data or error",
                      write ? "write" : "read", addr));
-    idle();
+    if (!in_burst) idle();
     done_cycle = cycle;
     transfers++;
+    if (!in_burst) key.put();
+  endtask
+
+  // Between the two calls the caller must not wait, so that each setup
+  // follows the last access cycle of the transfer before it
+  task burst_begin();
+    key.get();
+    in_burst = 1'b1;
+    burst_started = 1'b0;
+  endtask
+
+  task burst_end();
+    if (burst_started) idle();
+    in_burst = 1'b0;
+    burst_started = 1'b0;
     key.put();
   endtask
 

@@ -174,6 +174,11 @@ module nyl_trk_tb_cover
   completion_full_c :
   cover property (@(posedge clk) disable iff (in_reset) !cpl_room && page_valid);
 
+  // Setup right after the last cycle of a transfer
+  apb_back_to_back_c :
+  cover property (@(posedge clk) disable iff (in_reset)
+                  psel && penable && pready ##1 psel && !penable);
+
   // Pop whose checks fall in the cycle of a push
   pop_push_c :
   cover property (@(posedge clk) disable iff (in_reset) pop_access && cpl_valid);
@@ -203,11 +208,14 @@ module nyl_trk_tb_cover
   };
   int hits[Points];
   int pop_push_hits;
+  int back_to_back_hits;
+  logic apb_done_q;
   int wrong_tag_hits;
   int short_frame_hits;
   int long_frame_hits;
 
   always @(posedge clk) begin
+    apb_done_q <= !in_reset && psel && penable && pready;
     if (!in_reset) begin
       if (cpl_valid) hits[int'(cpl.status)]++;
       if (page_valid && page_ready && page.job.planes != 0) hits[7+int'(page.job.planes)]++;
@@ -220,6 +228,7 @@ module nyl_trk_tb_cover
       if (lkp_valid && !lkp_ready) hits[17]++;
       if (!cpl_room && page_valid) hits[18]++;
       if (pop_access && cpl_valid) pop_push_hits++;
+      if (apb_done_q && psel && !penable) back_to_back_hits++;
       if (unknown) wrong_tag_hits++;
       if (short_frame) short_frame_hits++;
       if (long_frame) long_frame_hits++;
@@ -231,8 +240,10 @@ module nyl_trk_tb_cover
     text = "COVER";
     for (int point = 0; point < Points; point++)
     text = {text, $sformatf(" %s=%0d", PointNames[point], hits[point])};
-    text = {text, $sformatf(" pop_push=%0d wrong_tag=%0d short_frame=%0d long_frame=%0d",
-                            pop_push_hits, wrong_tag_hits, short_frame_hits, long_frame_hits)};
+    text = {text, $sformatf(" apb_back_to_back=%0d pop_push=%0d wrong_tag=%0d", back_to_back_hits,
+                            pop_push_hits, wrong_tag_hits)};
+    text = {text, $sformatf(" short_frame=%0d long_frame=%0d", short_frame_hits,
+                            long_frame_hits)};
     $display("%s", text);
   end
 

@@ -204,10 +204,14 @@ class nyl_trk_env;
 
   // Submit the staged fields, expecting what the model expects
   task stage(nyl_trk_job_t job);
+    bit burst;
+    burst = $urandom_range(1) == 0;
+    if (burst) apb.burst_begin();
     reg_write(TrkRegJobCfg, {8'h0, job.cols, 3'h0, job.update, 2'h0, job.planes, job.ctx});
     reg_write(TrkRegJobLevel, {16'h0, job.min_err, job.read_offset});
     reg_write(TrkRegJobSoft0, {8'h0, job.soft_offset[2], job.soft_offset[1], job.soft_offset[0]});
     reg_write(TrkRegJobSoft1, {8'h0, job.soft_offset[5], job.soft_offset[4], job.soft_offset[3]});
+    if (burst) apb.burst_end();
   endtask
 
   task submit_staged(nyl_trk_job_t job, int tag, output nyl_trk_tb_job item,
@@ -338,11 +342,15 @@ class nyl_trk_env;
     bit known;
     nyl_trk_cpl_t expected;
     nyl_trk_tb_job item;
+    bit burst;
     fw.get();
     popped = 1'b0;
     got = '0;
+    burst = at == 0 && $urandom_range(1) == 0;
+    if (burst) apb.burst_begin();
     reg_read(TrkRegCplHead0, head[0]);
     if (!head[0][31]) begin
+      if (burst) apb.burst_end();
       if (head[0] != 0) fail($sformatf("CPL_HEAD0 reads 0x%08h with the queue empty", head[0]));
       fw.put();
       return;
@@ -351,6 +359,7 @@ class nyl_trk_env;
     reg_read(TrkRegCplHead2, head[2]);
     if (at != 0 && apb.done_cycle + 3 > at) fail($sformatf("pop at cycle %0d placed too late", at));
     reg_write(TrkRegCplPop, $urandom, 1'b0, 4'hF, at);
+    if (burst) apb.burst_end();
     popped = 1'b1;
     progress();
     if (head[0][30:19] != 0 || head[2][15:12] != 0 || head[2][31:28] != 0)
@@ -553,9 +562,11 @@ class nyl_trk_env;
     fw.get();
     ctx_command(ctx, 1'b0, '0, 0, 0, refused);
     ctx_wait(1'b1, ctx);
+    apb.burst_begin();
     reg_read(TrkRegCtxRdata0, low);
     reg_read(TrkRegCtxRdata1, high);
     reg_read(TrkRegCtxStatus, status);
+    apb.burst_end();
     if (low[31]) fail("CTX_RDATA0 bit 31 set");
     word = {high, low[TrkCtxLowW-1:0]};
     invalid = status[1];
