@@ -24,7 +24,10 @@ set clk_period  2604
 # first routed nyl_ingest, timed with 150 ps, had a tree of 67 ps at its
 # earliest flop and missed hold by 1.8 ps on a flop-to-output path. The tree
 # of nyl_cnu at Z = 16 spans 220 ps to 327 ps at BC after clock tree
-# synthesis, and 180 ps left every input below its hold margin.
+# synthesis, and 180 ps left every input below its hold margin. The tracking
+# engine has not been laid out. Its 7,000 flops on a 143 um die are taken at
+# 150 ps, above the tree of nyl_ingest (67 ps to 151 ps) and below nyl_jobq,
+# whose hold repair at 180 ps worked on output ports only.
 set insertion_delays {
   nyl_top         450
   nyl_jobq        180
@@ -36,7 +39,7 @@ set insertion_delays {
   nyl_banks       200
   nyl_out         120
   nyl_code_table  150
-  nyl_trk_top     100
+  nyl_trk_top     150
 }
 set clk_latency [dict get $insertion_delays $design]
 
