@@ -1,26 +1,29 @@
 // =============================================================================
 // nyl_trk_ctx_formal.sv
-// Proof harness for held contexts and lookup timing
+// Proof harness for held contexts, reads and lookups
 // =============================================================================
 
 module nyl_trk_ctx_formal
   import nyl_trk_pkg::*;
-(
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           est_ctx_rd_valid,
-    input logic             [TrkCtxW-1:0] est_ctx_rd_ctx,
-    input logic                           est_ctx_wr_valid,
-    input logic             [TrkCtxW-1:0] est_ctx_wr_ctx,
-    input nyl_trk_ctx_t                   est_ctx_wr_word,
-    input logic                           est_ctx_hold,
-    input logic             [TrkCtxW-1:0] est_ctx_hold_ctx,
-    input logic                           est_push,
-    input logic                           regs_ctx_cmd_valid,
-    input nyl_trk_ctx_cmd_t               regs_ctx_cmd,
-    input logic                           lkp_valid,
-    input logic             [TrkCtxW-1:0] lkp_ctx,
-    input logic             [TrkCtxW-1:0] ctx
+#(
+    parameter bit TrackedTable = 1'b0
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             est_ctx_rd_valid,
+    input logic             [  TrkCtxW-1:0] est_ctx_rd_ctx,
+    input logic                             est_ctx_wr_valid,
+    input logic             [  TrkCtxW-1:0] est_ctx_wr_ctx,
+    input nyl_trk_ctx_t                     est_ctx_wr_word,
+    input logic                             est_ctx_hold,
+    input logic             [  TrkCtxW-1:0] est_ctx_hold_ctx,
+    input logic                             est_push,
+    input logic                             regs_ctx_cmd_valid,
+    input nyl_trk_ctx_cmd_t                 regs_ctx_cmd,
+    input logic                             lkp_valid,
+    input logic             [  TrkCtxW-1:0] lkp_ctx,
+    input logic             [  TrkCtxW-1:0] ctx,
+    input logic             [TrkCtxWordW:0] table_word
 );
 
   // ===========================================================================
@@ -156,6 +159,143 @@ module nyl_trk_ctx_formal
       if (regs_ctx_cmd_valid) assume (!cmd_out_q);
       if (cmd_out_q && !regs_ctx_cmd_valid) assume (regs_ctx_cmd == cmd_q);
     end
+  end
+
+  // ===========================================================================
+  // Words seen by reads of the tracked context
+  // ===========================================================================
+
+  // Only with the stand-in table, whose tracked word the invariant reads.
+  // A read sees every write that landed before its table read, and a write
+  // in the cycle of the read too.
+  if (TrackedTable) begin : g_data
+    localparam int unsigned RoundW = TrkOffsetW + 1;
+    localparam int unsigned StepW = RoundW - TrkFracW;
+    localparam logic signed [StepW-1:0] DacMax = StepW'((1 << (TrkDacW - 1)) - 1);
+    localparam logic signed [StepW-1:0] DacMin = -StepW'(1 << (TrkDacW - 1));
+
+    typedef struct packed {
+      logic         written;
+      logic         valid;
+      nyl_trk_ctx_t word;
+    } expect_t;
+
+    logic                            write_tracked;
+    logic                            land_tracked;
+    expect_t                         shadow_q;
+    expect_t                         shadow;
+    logic                            shadow_parity;
+    logic         [TrkLookupLat-1:0] lkp_tracked_q;
+    expect_t                         lkp_expect_q  [TrkLookupLat];
+    logic         [             1:0] est_tracked_q;
+    expect_t                         est_expect_q  [           2];
+    logic                            apb_tracked_q;
+    expect_t                         apb_expect_q;
+    logic signed  [      RoundW-1:0] rounded;
+    logic signed  [       StepW-1:0] step;
+    nyl_trk_dac_t                    expect_offset;
+
+    assign write_tracked = u_ctx.wr_en && u_ctx.wr_ctx == ctx;
+    assign land_tracked  = u_ctx.apb_wr_land && regs_ctx_cmd.ctx == ctx;
+
+    always_comb begin
+      shadow = shadow_q;
+      if (write_tracked) begin
+        shadow.written = 1'b1;
+        shadow.word    = u_ctx.wr_word;
+      end
+      if (land_tracked) begin
+        shadow.valid = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q      <= '0;
+        lkp_tracked_q <= '0;
+        est_tracked_q <= '0;
+        apb_tracked_q <= 1'b0;
+      end else begin
+        shadow_q      <= shadow;
+        lkp_tracked_q <= {lkp_tracked_q[TrkLookupLat-2:0], u_ctx.lkp_take && lkp_ctx == ctx};
+        est_tracked_q <= {est_tracked_q[0], u_ctx.est_rd_grant && est_ctx_rd_ctx == ctx};
+        apb_tracked_q <= u_ctx.apb_rd_take && regs_ctx_cmd.ctx == ctx;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      lkp_expect_q[0] <= shadow;
+      for (int stage = 1; stage < TrkLookupLat; stage++) begin
+        lkp_expect_q[stage] <= lkp_expect_q[stage-1];
+      end
+      est_expect_q[0] <= shadow;
+      est_expect_q[1] <= est_expect_q[0];
+      apb_expect_q    <= shadow;
+    end
+
+    // Round half up, then saturate
+    assign rounded = RoundW'(lkp_expect_q[TrkLookupLat-1].word.offset) +
+        RoundW'(1 << (TrkFracW - 1));
+    assign step = StepW'(rounded >>> TrkFracW);
+
+    always_comb begin
+      if (step > DacMax) begin
+        expect_offset = TrkDacW'(DacMax);
+      end else if (step < DacMin) begin
+        expect_offset = TrkDacW'(DacMin);
+      end else begin
+        expect_offset = TrkDacW'(step);
+      end
+    end
+
+    nyl_ram_parity #(
+        .Width  (TrkCtxWordW),
+        .Granule(TrkCtxWordW)
+    ) u_parity (
+        .wr_data  (shadow_q.word),
+        .wr_parity(shadow_parity),
+        .rd_data  ('0),
+        .rd_parity(1'b0),
+        .rd_perr  ()
+    );
+
+    always_comb begin
+      if (rst_n) begin
+        p_lookup_word :
+        assert (!(lkp_rsp_valid && lkp_tracked_q[TrkLookupLat-1]) ||
+                (lkp_rsp_error == !lkp_expect_q[TrkLookupLat-1].valid &&
+                 lkp_rsp_offset == (lkp_expect_q[TrkLookupLat-1].valid ? expect_offset : '0)));
+
+        p_est_word :
+        assert (!(ctx_est_rsp_valid && est_tracked_q[1]) ||
+                (ctx_est_rsp.valid == est_expect_q[1].valid &&
+                 (!est_expect_q[1].written ||
+                  (ctx_est_rsp.word == est_expect_q[1].word && !ctx_est_rsp.perr))));
+
+        p_apb_word :
+        assert (!(ctx_regs_cmd_done && apb_tracked_q) ||
+                (ctx_regs_rsp.valid == apb_expect_q.valid &&
+                 (!apb_expect_q.written ||
+                  (ctx_regs_rsp.word == apb_expect_q.word && !ctx_regs_rsp.perr))));
+
+        h_table :
+        assert (!shadow_q.written || (u_ctx.u_table.tracked_q.data == shadow_q.word &&
+                                      u_ctx.u_table.tracked_q.parity == shadow_parity));
+
+        h_valid :
+        assert (u_ctx.valid_q[ctx] == shadow_q.valid && (!shadow_q.valid || shadow_q.written));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        c_lookup_meets_write : cover (u_ctx.lkp_take && lkp_ctx == ctx && land_tracked);
+        c_lookup_word : cover (lkp_rsp_valid && lkp_tracked_q[TrkLookupLat-1] && !lkp_rsp_error);
+      end
+    end
+  end else begin : g_no_data
+    logic unused_table_word;
+    assign unused_table_word = ^table_word;
   end
 
   // ===========================================================================
@@ -358,13 +498,11 @@ module nyl_trk_ctx_props
   always_comb begin
     if (rst_n) begin
       // No APB write lands on a context from the estimator's grant to its push
-      p_hold_no_land :
-      assert (!(land_tracked && (grant_tracked || held_tracked)));
+      p_hold_no_land : assert (!(land_tracked && (grant_tracked || held_tracked)));
 
       // A write waiting at the estimator's request lands first, in the
       // request cycle, because the estimator neither holds nor writes then
-      p_waiting_write_first :
-      assert (!(grant_tracked && (wait_tracked || first_write_q)));
+      p_waiting_write_first : assert (!(grant_tracked && (wait_tracked || first_write_q)));
 
       p_waiting_write_lands :
       assert (!(est_ctx_rd_valid && est_ctx_rd_ctx == ctx && wait_tracked) || land_tracked);
@@ -375,11 +513,9 @@ module nyl_trk_ctx_props
                                wr_word == regs_ctx_cmd.word && !est_ctx_wr_valid));
 
       // Every command keeps waiting until its done, which comes once
-      p_done_once :
-      assert (!ctx_regs_cmd_done || cmd_out_q);
+      p_done_once : assert (!ctx_regs_cmd_done || cmd_out_q);
 
-      p_command_kept :
-      assert (!cmd_out_q || (ctx_regs_cmd_done != cmd_wait_q));
+      p_command_kept : assert (!cmd_out_q || (ctx_regs_cmd_done != cmd_wait_q));
 
       // A write waits only for the estimator's write or hold of its context
       p_write_waits_for_hold :
@@ -391,11 +527,9 @@ module nyl_trk_ctx_props
       assert (!(cmd_out_q && !regs_ctx_cmd.write && cmd_age_q == 2'd2) || ctx_regs_cmd_done);
 
       // Each cycle a lookup waits is a cycle of an estimator or APB read
-      p_lookup_wait :
-      assert (stall_count <= read_count);
+      p_lookup_wait : assert (stall_count <= read_count);
 
-      p_lookup_latency :
-      assert (lkp_rsp_valid == take_q[TrkLookupLat-1]);
+      p_lookup_latency : assert (lkp_rsp_valid == take_q[TrkLookupLat-1]);
     end
   end
 
@@ -420,11 +554,9 @@ module nyl_trk_ctx_props
 
       h_command : assert (cmd_out_q == (cmd_wait_q || cmd_done_q) && !(cmd_wait_q && cmd_done_q));
 
-      h_command_age :
-      assert (!cmd_out_q || cmd_age_q != '0);
+      h_command_age : assert (!cmd_out_q || cmd_age_q != '0);
 
-      h_read_wait :
-      assert (!(cmd_wait_q && !regs_ctx_cmd.write) || (hold_q && cmd_age_q == 2'd1));
+      h_read_wait : assert (!(cmd_wait_q && !regs_ctx_cmd.write) || (hold_q && cmd_age_q == 2'd1));
 
       h_first_write : assert (!first_write_q);
 

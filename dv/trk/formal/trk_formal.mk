@@ -4,7 +4,8 @@
 # =============================================================================
 
 TRK_FORMAL_DIR     := $(BUILD)/formal-trk
-TRK_FORMAL_PROOFS  := trk_regs trk_ctx trk_regs_cover trk_ctx_cover
+TRK_FORMAL_PROOFS  := trk_regs trk_ctx trk_ctx_data trk_regs_cover trk_ctx_cover \
+                      trk_ctx_data_cover
 TRK_FORMAL_TOOLS   := sby yosys yosys-smtbmc yices-smt2
 TRK_FORMAL_TIMEOUT ?= 600
 
