@@ -281,6 +281,97 @@ module nyl_trk_ctx_checker
   a_lookup_wait :
   assert property (@(posedge clk) disable iff (!rst_n) formal_stall_count <= formal_read_count);
 
+  // ===========================================================================
+  // Formal proof properties, words seen by reads
+  // ===========================================================================
+
+  // Every context is shadowed here. A bit flip of the fault hook is caught by
+  // parity, so a word is compared only when no parity error is reported.
+  typedef struct packed {
+    logic         check;
+    logic         written;
+    logic         valid;
+    nyl_trk_ctx_t word;
+  } read_expect_t;
+
+  nyl_trk_ctx_t                   shadow_word_q     [ TrkContexts];
+  logic         [TrkContexts-1:0] shadow_written_q;
+  read_expect_t                   lkp_expect_q      [TrkLookupLat];
+  read_expect_t                   est_expect_q      [           2];
+  read_expect_t                   apb_expect_q;
+  read_expect_t                   lkp_expect;
+  nyl_trk_dac_t                   lkp_expect_offset;
+
+  // A read sees a write of its own cycle
+  function automatic read_expect_t read_expect(input logic take,
+                                               input logic [TrkCtxW-1:0] read_ctx);
+    read_expect_t expect_word;
+    expect_word.check   = take;
+    expect_word.written = shadow_written_q[read_ctx] | (wr_en && wr_ctx == read_ctx);
+    expect_word.valid   = valid_q[read_ctx] | (apb_wr_land && regs_ctx_cmd.ctx == read_ctx);
+    expect_word.word    = (wr_en && wr_ctx == read_ctx) ? wr_word : shadow_word_q[read_ctx];
+    return expect_word;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_written_q <= '0;
+      lkp_expect_q     <= '{default: '0};
+      est_expect_q     <= '{default: '0};
+      apb_expect_q     <= '0;
+    end else begin
+      if (wr_en) begin
+        shadow_written_q[wr_ctx] <= 1'b1;
+      end
+      lkp_expect_q[0] <= read_expect(lkp_take, nyl_trk_ctx.lkp_ctx);
+      for (int stage = 1; stage < TrkLookupLat; stage++) begin
+        lkp_expect_q[stage] <= lkp_expect_q[stage-1];
+      end
+      est_expect_q[0] <= read_expect(est_rd_grant, est_ctx_rd_ctx);
+      est_expect_q[1] <= est_expect_q[0];
+      apb_expect_q    <= read_expect(apb_rd_take, regs_ctx_cmd.ctx);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      shadow_word_q[wr_ctx] <= wr_word;
+    end
+  end
+
+  // Round half up, then saturate
+  assign lkp_expect = lkp_expect_q[TrkLookupLat-1];
+
+  always_comb begin
+    logic signed [TrkOffsetW:0] rounded;
+    rounded = (TrkOffsetW + 1)'(lkp_expect.word.offset) + (TrkOffsetW + 1)'(1 << (TrkFracW - 1));
+    rounded = rounded >>> TrkFracW;
+    if (rounded > (TrkOffsetW + 1)'((1 << (TrkDacW - 1)) - 1)) begin
+      lkp_expect_offset = TrkDacW'((1 << (TrkDacW - 1)) - 1);
+    end else if (rounded < -(TrkOffsetW + 1)'(1 << (TrkDacW - 1))) begin
+      lkp_expect_offset = TrkDacW'(1 << (TrkDacW - 1));
+    end else begin
+      lkp_expect_offset = TrkDacW'(rounded);
+    end
+  end
+
+  a_lookup_word :
+  assert property (@(posedge clk) disable iff (!rst_n) lkp_rsp_valid && lkp_expect.check |->
+                   (lkp_expect.valid || lkp_rsp_error) &&
+                   (lkp_rsp_error || (lkp_expect.written && lkp_rsp_offset == lkp_expect_offset)));
+
+  a_est_word :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_est_rsp_valid && est_expect_q[1].check |->
+                   nyl_trk_ctx.ctx_est_rsp.valid == est_expect_q[1].valid &&
+                   (!est_expect_q[1].written || nyl_trk_ctx.ctx_est_rsp.perr ||
+                    nyl_trk_ctx.ctx_est_rsp.word == est_expect_q[1].word));
+
+  a_apb_word :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_regs_cmd_done && apb_expect_q.check |->
+                   nyl_trk_ctx.ctx_regs_rsp.valid == apb_expect_q.valid &&
+                   (!apb_expect_q.written || nyl_trk_ctx.ctx_regs_rsp.perr ||
+                    nyl_trk_ctx.ctx_regs_rsp.word == apb_expect_q.word));
+
 endmodule
 
 bind nyl_trk_ctx nyl_trk_ctx_checker u_checker (
