@@ -421,12 +421,15 @@ and ``nyl_trk_ctx`` with the full table of 256 contexts. Each harness in
 neighbours only by the contract of the microarchitecture specification,
 section 3. It follows one tag or one context, chosen by a free input that is
 held for the whole trace, so every tag or context is covered. Reset may be
-asserted in any cycle after the first. Yosys reads the harness with
-``read_slang``, so the proof properties are immediate assertions (``p_*``),
-proven together with induction invariants (``h_*``). Every property is also
-a concurrent assertion of the unit's bound checker and runs in every
-simulation. ``make formal-trk`` runs every proof and cover run, and a run
-that fails, ends undecided or exceeds 600 s fails the target.
+asserted in any cycle after the first. ``formal-trk_ctx_data`` replaces the
+table with a stand-in that stores only the tracked context's word and
+returns a free word for every other context, with the read timing and parity
+of the flop array, so that the invariant can name the stored word. Yosys
+reads the harness with ``read_slang``, so the proof properties are immediate
+assertions (``p_*``), proven together with induction invariants (``h_*``).
+Every property is also a concurrent assertion of the unit's bound checker
+and runs in every simulation. ``make formal-trk`` runs every proof and cover
+run, and a run that fails, ends undecided or exceeds 600 s fails the target.
 
 The neighbour contracts of the two harnesses are given in the table below.
 
@@ -452,24 +455,30 @@ Harness              Contract
 
 The proofs and cover runs are given in the table below. Runtimes are wall
 times of one ``make -j2 formal-trk`` run on a shared 8-core machine with a
-load average of about 20. The whole target took 37 s.
+load average of about 30. The whole target took 96 s of wall time and 48 s
+of CPU time.
 
-==========================  ======================  ===================================  ======================  ==================
-Target                      Unit                    Property                             Engine and depth        Result
-==========================  ======================  ===================================  ======================  ==================
-``formal-trk_regs``         ``nyl_trk_regs``, one   Each submit completes once and in    smtbmc, yices,          Proven, 21 s
-                            tracked tag             order, records reach ``CPL_HEAD0``   k-induction, depth 4
-                                                    in order, records plus reservations
-                                                    stay within the queue
-``formal-trk_ctx``          ``nyl_trk_ctx``, one    No APB write lands on a held         smtbmc, yices,          Proven, 2 s
-                            tracked context         context, a waiting write lands       k-induction, depth 4
-                                                    before the grant, no command is
-                                                    lost, lookup wait and latency
-``formal-trk_regs_cover``   ``nyl_trk_regs``        Cover points of section 5.3          smtbmc, yices,          All reached, 30 s
-                                                                                         cover, depth 34
-``formal-trk_ctx_cover``    ``nyl_trk_ctx``         Cover points of section 5.3          smtbmc, yices,          All reached, 2 s
-                                                                                         cover, depth 12
-==========================  ======================  ===================================  ======================  ==================
+==============================  ======================  ===================================  ======================  ====================
+Target                          Unit                    Property                             Engine and depth        Result
+==============================  ======================  ===================================  ======================  ====================
+``formal-trk_regs``             ``nyl_trk_regs``, one   Each submit completes once and in    smtbmc, yices,          Proven, 39 s
+                                tracked tag             order, records reach ``CPL_HEAD0``   k-induction, depth 4
+                                                        in order, records plus reservations
+                                                        stay within the queue
+``formal-trk_ctx``              ``nyl_trk_ctx``, one    No APB write lands on a held         smtbmc, yices,          Proven, 5 s
+                                tracked context         context, a waiting write lands       k-induction, depth 4
+                                                        before the grant, no command is
+                                                        lost, lookup wait and latency
+``formal-trk_ctx_data``         ``nyl_trk_ctx`` with    As ``formal-trk_ctx``, and every     smtbmc, yices,          Proven, 40 s
+                                the stand-in table,     read of the tracked context returns  k-induction, depth 5
+                                one tracked context     the last word written
+``formal-trk_regs_cover``       ``nyl_trk_regs``        Cover points of section 5.3          smtbmc, yices,          All reached, 52 s
+                                                                                             cover, depth 34
+``formal-trk_ctx_cover``        ``nyl_trk_ctx``         Cover points of section 5.3          smtbmc, yices,          All reached, 4 s
+                                                                                             cover, depth 12
+``formal-trk_ctx_data_cover``   ``nyl_trk_ctx`` with    Cover points of section 5.3          smtbmc, yices,          All reached, 3 s
+                                the stand-in table                                           cover, depth 12
+==============================  ======================  ===================================  ======================  ====================
 
 5.2 Properties
 --------------
@@ -512,13 +521,22 @@ Property                     Checker assertion                  Rule
                                                                 APB reads of the table in those cycles
 ``p_lookup_latency``         ``a_lookup_latency``               ``lkp_rsp_valid`` is high exactly 3 cycles after every
                                                                 accepted lookup
+``p_lookup_word``            ``a_lookup_word``                  A lookup returns the rounded offset of the last word
+                                                                written, or an error when the context is not valid
+``p_est_word``               ``a_est_word``                     An estimator read returns the last word written and its
+                                                                valid flag
+``p_apb_word``               ``a_apb_word``                     An APB read command returns the last word written and its
+                                                                valid flag
 ===========================  =================================  ==========================================================
 
 The lookup wait is counted from the second cycle out of reset, because
 ``lkp_ready`` is low in the first. The counts
 saturate at 7, which keeps the bound sound for longer waits. With free
 estimator and APB traffic a lookup can wait without limit, so the bound is
-stated per read rather than as a number of cycles.
+stated per read rather than as a number of cycles. The last word written
+includes a write in the cycle of the table read. The checker shadows every
+context and compares a word only when no parity error is reported, because
+the testbench flips stored bits through the fault hook.
 
 5.3 Cover points
 ----------------
@@ -538,4 +556,7 @@ Cover point                   Event                                             
 ``c_read_after_est``          APB read done 2 cycles after its command, behind an estimator     3
                               read
 ``c_lookup_stalled_twice``    Lookup accepted after waiting 2 cycles                            4
+``c_lookup_meets_write``      Lookup of the tracked context accepted as an APB write to it      2
+                              lands
+``c_lookup_word``             Lookup response of the tracked context without error              5
 ============================  ================================================================  ====
