@@ -116,6 +116,8 @@ module nyl_trk_ctx
   nyl_trk_ctx_t               table_rd_word;
   logic                       table_rd_perr;
 
+  // The lookup address reaches the macro pins from lkp_ctx through this mux
+  // and the row compare only, so that every requester reads in its grant cycle
   always_comb begin
     if (est_rd_grant) begin
       rd_ctx = est_ctx_rd_ctx;
