@@ -57,10 +57,10 @@ module nyl_trk_regs_formal
   // Unit with free inputs
   // ===========================================================================
 
-  logic             pready;
-  logic             regs_hist_offer_valid;
-  nyl_trk_offer_t   regs_hist_offer;
-  logic             regs_est_cpl_room;
+  logic           pready;
+  logic           regs_hist_offer_valid;
+  nyl_trk_offer_t regs_hist_offer;
+  logic           regs_est_cpl_room;
 
   /* verilator lint_off PINCONNECTEMPTY */
   nyl_trk_regs u_regs (
@@ -127,9 +127,9 @@ module nyl_trk_regs_formal
   // Neighbour contract
   // ===========================================================================
 
-  logic               reserved_q;
-  logic               job_take;
-  logic               cpl_push;
+  logic                 reserved_q;
+  logic                 job_take;
+  logic                 cpl_push;
   logic [TrkQueueW-1:0] head_index;
 
   assign job_take   = hist_regs_offer_take;
@@ -203,34 +203,34 @@ endmodule
 module nyl_trk_regs_props
   import nyl_trk_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic             [     TrkTagW-1:0] tag,
-    input logic             [ TrkApbDataW-1:0] pwdata,
-    input logic                                submit_ok,
-    input logic                                pop_ok,
-    input logic                                regs_hist_offer_valid,
-    input nyl_trk_offer_t                      regs_hist_offer,
-    input logic                                hist_regs_offer_take,
-    input logic                                est_regs_cpl_reserve,
-    input logic                                est_regs_cpl_valid,
-    input nyl_trk_cpl_t                        est_regs_cpl,
-    input logic                                regs_est_cpl_room,
-    input logic                                reserved_q,
-    input nyl_trk_cpl_t                        cpl_head,
-    input nyl_trk_job_t                        job_q                [TrkJobDepth],
-    input logic             [ TrkJobDepth-1:0] job_outstanding,
-    input logic             [TrkQueueCntW-1:0] job_head_q,
-    input logic             [TrkQueueCntW-1:0] job_offer_q,
-    input logic             [TrkQueueCntW-1:0] job_tail_q,
-    input logic                                offer_valid_q,
-    input nyl_trk_offer_t                      offer_q,
-    input nyl_trk_cpl_t                        cpl_q                [TrkCplDepth],
-    input logic             [   TrkQueueW-1:0] cpl_read_q,
-    input logic             [   TrkQueueW-1:0] cpl_write_q,
-    input logic             [TrkQueueCntW-1:0] cpl_count_q,
-    input logic             [TrkQueueCntW-1:0] cpl_reserved_q,
-    input logic                                cpl_room_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic           [     TrkTagW-1:0] tag,
+    input logic           [ TrkApbDataW-1:0] pwdata,
+    input logic                              submit_ok,
+    input logic                              pop_ok,
+    input logic                              regs_hist_offer_valid,
+    input nyl_trk_offer_t                    regs_hist_offer,
+    input logic                              hist_regs_offer_take,
+    input logic                              est_regs_cpl_reserve,
+    input logic                              est_regs_cpl_valid,
+    input nyl_trk_cpl_t                      est_regs_cpl,
+    input logic                              regs_est_cpl_room,
+    input logic                              reserved_q,
+    input nyl_trk_cpl_t                      cpl_head,
+    input nyl_trk_job_t                      job_q                [TrkJobDepth],
+    input logic           [ TrkJobDepth-1:0] job_outstanding,
+    input logic           [TrkQueueCntW-1:0] job_head_q,
+    input logic           [TrkQueueCntW-1:0] job_offer_q,
+    input logic           [TrkQueueCntW-1:0] job_tail_q,
+    input logic                              offer_valid_q,
+    input nyl_trk_offer_t                    offer_q,
+    input nyl_trk_cpl_t                      cpl_q                [TrkCplDepth],
+    input logic           [   TrkQueueW-1:0] cpl_read_q,
+    input logic           [   TrkQueueW-1:0] cpl_write_q,
+    input logic           [TrkQueueCntW-1:0] cpl_count_q,
+    input logic           [TrkQueueCntW-1:0] cpl_reserved_q,
+    input logic                              cpl_room_q
 );
 
   localparam int unsigned CntW = TrkQueueCntW;
@@ -340,19 +340,16 @@ module nyl_trk_regs_props
       p_complete_in_order :
       assert (!(cpl_push && job_live_q) || (est_regs_cpl.tag == tag) == (job_ahead_q == '0));
 
-      p_complete_once :
-      assert (!complete || job_live_q);
+      p_complete_once : assert (!complete || job_live_q);
 
       // Offers are taken in submission order, each once
       p_take_in_order :
       assert (!(job_take && job_live_q && !job_taken_q) ||
               (regs_hist_offer.job.tag == tag) == (take_ahead_q == '0));
 
-      p_take_once :
-      assert (!handed || (job_live_q && !job_taken_q));
+      p_take_once : assert (!handed || (job_live_q && !job_taken_q));
 
-      p_take_offered :
-      assert (!(job_live_q && !job_taken_q) || regs_hist_offer_valid);
+      p_take_offered : assert (!(job_live_q && !job_taken_q) || regs_hist_offer_valid);
 
       // The record reaches CPL_HEAD0 once the records ahead of it are popped
       p_record_at_head :
@@ -360,14 +357,12 @@ module nyl_trk_regs_props
               (cpl_count_q != '0 && cpl_head.tag == tag));
 
       // Every push and pop is counted, also when both fall in one cycle
-      p_records_counted :
-      assert (cpl_count_q == records_q);
+      p_records_counted : assert (cpl_count_q == records_q);
 
       p_reservations_bounded :
       assert (cpl_count_q + cpl_reserved_q <= CplFull && cpl_reserved_q == CntW'(reserved_q));
 
-      p_room :
-      assert (regs_est_cpl_room == (cpl_count_q + cpl_reserved_q < CplFull));
+      p_room : assert (regs_est_cpl_room == (cpl_count_q + cpl_reserved_q < CplFull));
     end
   end
 
@@ -384,7 +379,7 @@ module nyl_trk_regs_props
   // Induction invariants
   // ===========================================================================
 
-  logic [CntW-1:0]      taken_count;
+  logic [     CntW-1:0] taken_count;
   logic [TrkQueueW-1:0] job_slot;
   logic [TrkQueueW-1:0] offer_slot;
   logic [TrkQueueW-1:0] record_slot;
@@ -409,8 +404,7 @@ module nyl_trk_regs_props
               cpl_write_q == cpl_read_q + TrkQueueW'(cpl_count_q) &&
               cpl_room_q == (cpl_count_q + cpl_reserved_q < CplFull));
 
-      h_reservation :
-      assert (!reserved_q || cpl_count_q < CplFull);
+      h_reservation : assert (!reserved_q || cpl_count_q < CplFull);
 
       h_job_slot :
       assert (!job_live_q || (job_ahead_q < outstanding_q && job_q[job_slot].tag == tag));
@@ -422,8 +416,7 @@ module nyl_trk_regs_props
                            !job_taken_q);
 
       h_record_slot :
-      assert (!record_live_q ||
-              (record_ahead_q < records_q && cpl_q[record_slot].tag == tag));
+      assert (!record_live_q || (record_ahead_q < records_q && cpl_q[record_slot].tag == tag));
     end
   end
 
@@ -434,8 +427,7 @@ module nyl_trk_regs_props
 
     always_comb begin
       if (rst_n) begin
-        h_outstanding :
-        assert (job_outstanding[slot] == ({1'b0, offset} < outstanding_q));
+        h_outstanding : assert (job_outstanding[slot] == ({1'b0, offset} < outstanding_q));
 
         h_tag_unique :
         assert (!(job_outstanding[slot] && job_q[slot].tag == tag) ||
