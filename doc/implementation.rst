@@ -492,3 +492,245 @@ Not covered at gate level: timing (no delays are annotated), the routed
 netlists, the default and other builds, soft input in the Icarus test, the
 top-level tests that read the probes or inject faults, and the assertions of
 the bound checkers.
+
+6. Tracking engine
+==================
+
+The read-threshold tracking engine (``nyl_trk_top``) is implemented with the
+flow, configuration and constraint file of the decoder, as a design of its
+own. It is synthesized and laid out whole. The configuration takes its
+sources from its own file list (``rtl/nyl_trk.f``) when ``NYL_UNIT`` is
+``nyl_trk_top``, with no parameters, the flow variant ``base`` and a
+floorplan utilization of 40 %. The context table is mapped to two
+``fakeregfile_128x64`` macros under ``NYL_ASAP7_MACROS``, which stand in one
+column pair placed by ``syn/macro_place.tcl``. The runs use their own work
+folder (``build/impl-trk``) and their own copy of the timing script, and the
+summaries are checked by ``syn/check_reports.py`` as for the decoder.
+
+The make targets of the engine are given in the table below. None of them
+runs in CI.
+
+==================  ===============================================================
+Target              Run
+==================  ===============================================================
+``make synth-trk``  Synthesis and static timing at both corners, and the cell
+                    count against the layout limit of 40,000
+``make pnr-trk``    Synthesis, the cell count check and the layout to a routed
+                    design, judged as the decoder's units are
+``make gls-trk``    Gate-level runs of the ``synth-trk`` netlist in Icarus and
+                    Verilator
+==================  ===============================================================
+
+``synth-trk`` judges setup at WC and BC and fails on negative slack, on a
+port without a minimum or maximum delay and on a cell count above the limit.
+Both checks run in every build, so the timing is reported also when the
+count fails. Synthesis takes at most two cores (``TRK_SYN_CORES``).
+
+6.1 Constraints
+---------------
+
+The engine takes the clock, port budgets, driver and load of section 2. Its
+port groups and the side of each port inside the engine are given in the
+table below.
+
+=================  =======================================  ============================================
+Group              Ports                                    Inside the engine
+=================  =======================================  ============================================
+APB                ``psel`` to ``pprot`` in,                Outputs driven from flops
+                   ``prdata``, ``pready``, ``pslverr`` out
+Input stream       ``s_axis_tvalid``, ``s_axis_tdata``,     ``s_axis_tready`` driven from a flop, data
+                   ``s_axis_tlast``, ``s_axis_tid`` in,     taken into flops
+                   ``s_axis_tready`` out
+Lookup             ``lkp_valid``, ``lkp_ctx`` in,           Response driven from flops, ``lkp_ready``
+                   ``lkp_ready``, ``lkp_rsp_valid``,        from the table's read arbitration
+                   ``lkp_rsp_offset``, ``lkp_rsp_error``
+                   out
+Interrupt          ``irq`` out                              Driven from a flop
+=================  =======================================  ============================================
+
+No output depends on an input in the same cycle (the timer finds no path
+from an input to an output), and every port group meets its budget with
+margin (section 6.2), so the budgets of the decoder apply unchanged.
+``lkp_ready`` is the one output that is not a flop output. It is formed from
+the estimator's and the APB read requests of the table's read port, which
+leave flops. ``pprot`` is ignored and reaches no cell.
+
+The top of the engine holds its own reset synchronizer, so ``rst_n`` of
+``nyl_trk_top`` takes the same false path as ``rst_n`` of ``nyl_top``, for
+the same reason. It is the engine's only timing exception. The virtual clock
+takes 150 ps of insertion delay. The engine has not been laid out, so the
+figure is scaled from its size (about 7,000 flops on a 143 um die) between
+the measured tree of ``nyl_ingest`` and the figure of ``nyl_jobq``. Before the
+clock tree both clocks carry the same latency, so the synthesis figures
+below do not depend on it.
+
+6.2 Synthesis
+-------------
+
+``make synth-trk`` synthesizes the engine as one flat netlist and times it
+before placement, with the clock ideal and no wire load. The results are
+given in the table below. They were measured on commit ``1f414b6``, whose
+engine sources are those of ``83426e8``, where the same figures were
+measured first.
+
+=========================================  ==============================================
+Figure                                     Result
+=========================================  ==============================================
+Standard cells                             53,430, of which 6,984 flops (1,098 with
+                                           asynchronous reset)
+Macros                                     2 ``fakeregfile_128x64``
+Cells counted against the layout limit     53,432, above the limit of 40,000
+Area, cells                                7,173.7 um2
+Area, macros                               561.8 um2
+Area, total                                7,735.5 um2
+Worst setup slack, WC                      +626.4 ps
+Worst setup slack, BC                      +1,253.0 ps
+Worst hold slack, WC (not judged)          +53.8 ps
+Worst hold slack, BC (not judged)          +20.5 ps
+Ports without a minimum or maximum delay   none (330 in, 47 out)
+Flow time                                  334 s
+Wall time of ``make synth-trk``            6 min 13 s, on two cores of a loaded machine
+=========================================  ==============================================
+
+Timing passes at both corners, and the target fails on the cell count
+alone. The worst setup paths of each port group and the worst path between
+flops are given in the table below, at WC.
+
+=============================  =======================================  ===========
+Start point                    End point                                Slack
+=============================  =======================================  ===========
+``paddr[1]``                   ``u_regs.regs_hist_offer[84]``           +626.4 ps
+``pwdata[0]``                  ``u_regs.regs_hist_offer[73]``           +941.6 ps
+``s_axis_tid[5]``              ``u_regs.regs_hist_offer[82]``           +1,164.4 ps
+``s_axis_tvalid``              ``u_regs.regs_hist_offer[82]``           +1,245.6 ps
+``lkp_ctx[3]``                 ``u_ctx.forward_q``                      +1,292.4 ps
+``s_axis_tdata[248]``          ``u_hist.u_count.column_plane0_q[248]``  +1,705.6 ps
+``u_regs.regs_ctx_cmd[70]``    ``lkp_ready``                            +1,350.5 ps
+``u_est.est_hist_page_ready``  ``u_est.u_fit.num_q[27]``                +869.8 ps
+=============================  =======================================  ===========
+
+The worst path runs from the APB address through the register decode of a
+``SUBMIT`` write and the job queue into the offer register of the input unit.
+It has 25 cells, 6 of them buffers, and takes 1,184.4 ps after the 781.2 ps
+input budget. The worst path between flops runs from the estimator's page
+handshake through the shared multiplier of the fit into its numerator
+register. It has 36 cells, 5 of them buffers, and takes 1,711.2 ps from the
+clock edge. The path to ``lkp_ready`` has 10 cells, and every other output
+leaves a flop, with at least +1,686.9 ps. At BC the worst setup path is the
+same ``paddr[1]`` path (+1,253.0 ps).
+
+The worst hold paths at BC run from the context word register of the
+estimator (``u_est.est_ctx_wr_word``) and the context command register of
+``u_regs`` straight to the write data pins of the table macros (+20.5 ps),
+then from output flops to their ports (+29.0 ps). Hold is reported here and
+judged on the routed design only, as for the decoder (section 3).
+
+The flops of the netlist are given by unit in the table below. The input
+unit's count stage keeps the assembled column and its snapshot (seven
+registers of 256 bits) and the stages of its four popcounts, and the job and
+completion queues of ``u_regs`` are held in flops.
+
+====================  =====  ===========================================================
+Unit                  Flops  Largest registers
+====================  =====  ===========================================================
+``u_hist.u_count``    2,537  Column and snapshot planes, 7 x 256, popcount stages 432
+``u_regs``            1,787  Job queue 728, completion queue 600
+``u_est``             1,605  Page register 324, fit 567, side stage 383
+``u_hist``            632    Page handed to the estimator 341, ended flags 170
+``u_ctx``             421    Context valid flags 256
+``u_rst_sync``        2
+====================  =====  ===========================================================
+
+6.3 Layout
+----------
+
+The engine is above the layout limit of 40,000 cells after synthesis, so
+``make pnr-trk`` stops at its cell count check before any layout step. It
+has not been laid out. The floorplan step of the flow was run once on the
+``synth-trk`` netlist to check the configuration, and the flow accepted it.
+The floorplan is given in the table below.
+
+=========================  ==============================================================
+Figure                     Floorplan
+=========================  ==============================================================
+Die                        143.1 um x 143.1 um
+Core area                  19,289.9 um2 at 40.1 % utilization
+Macros                     One column pair with both macros, 16 um channels
+Tie cells                  1,228 ``TIEHIx1``, one per tied pin
+Flow time                  3 min 2 s for the floorplan, 27 s for macros, taps and power
+=========================  ==============================================================
+
+The timing repair of the floorplan step reports 1,096 endpoints with setup
+violations. They are the recovery checks of the flops with asynchronous
+reset, whose synchronized reset is one unbuffered net until placement
+buffers it (section 2). The step leaves them and ends normally.
+
+A layout will need the following from the integrator:
+
+* the cell count brought below the limit in the RTL, or the limit raised for
+  this design, because ``pnr-trk`` refuses the netlist until then,
+* a check of the measured clock tree in ``nyl_route_clock_latency.rpt``
+  against the 150 ps taken in the constraints,
+* hold repair at the table macros, whose write data and enable pins are
+  driven straight from flops and meet hold by 20.5 ps before the tree,
+* a work folder outside the build folder where space is short
+  (``TRK_PNR_WORK``).
+
+6.4 Gate-level test
+-------------------
+
+``make gls-trk`` simulates the ``synth-trk`` netlist (``1_2_yosys.v``) with
+the ASAP7 cell models and the macro model of ``dv/macros``, with no delays.
+Its runs are given in the table below.
+
+==================  =========  ===========================================  ==============================
+Target              Simulator  Start state                                  Test
+==================  =========  ===========================================  ==============================
+``gls-trk-x``       Icarus     Every flop and macro word unknown            Reset, registers, context, one
+                                                                            hard-read job
+``gls-trk-top``     Verilator  Flops and macro words random                 Top-level test ``smoke``, seed
+                                                                            2
+==================  =========  ===========================================  ==============================
+
+``nyl_trk_gls_tb`` drives the ports only. It lowers ``rst_n`` just after
+time zero, checks the reset values of the outputs after four cycles,
+releases reset and then checks that ``pready``, ``pslverr``,
+``s_axis_tready``, ``lkp_ready``, ``lkp_rsp_valid`` and ``irq`` are known in
+every cycle. It reads ``ID`` (compared with the register table of the
+engine's interface specification), ``CAPABILITY`` and the status registers,
+makes a bad access and checks ``BAD_ACCESS``, the ``ERROR`` cause and
+``irq``. It then looks up a context that was never written (error, offset
+0), writes context 42 with the context of the first worked example of the
+engine's algorithm specification, reads it back and looks it up (offset -2),
+and runs the hard-read job of that example. The frame has 128 columns, with
+n1 = 16,268, n0 = 16,500, e10 = 9 and e01 = 41. The record must read
+``UPDATED``, e10 9, e01 41, estimate 59 and offset -14, which the same test
+also reads back from the context (with one page) and the lookup (-1 DAC
+step). The completion cause must reach ``irq`` and leave it with the pop.
+
+The results of one ``make gls-trk`` on commit ``1f414b6`` are given in the
+table below. The whole target took 1 min 42 s of wall time, of which the
+Icarus run took 40 s.
+
+======================================  =====================================================
+Step                                    Result
+======================================  =====================================================
+``gls-trk-x``                           Pass, 1,289 ns simulated, no unknown control output,
+                                        ``prdata`` and the lookup response known while idle
+Verilator build of the top-level        Fails with 40 errors
+testbench
+``gls-trk-top``                         Not run, so ``make gls-trk`` fails
+======================================  =====================================================
+
+The Verilator build fails because the engine's testbench has no
+``NYL_NETLIST`` define. It reads the hand-over probes of ``nyl_trk_top``
+(``est_regs_cpl_valid``, ``hist_regs_unknown``, ``est_ctx_wr_valid``) and the
+write port of the context table, calls the table's fault hook and
+instantiates a cover module that reads internal nets, none of which the flat
+netlist has. The sequential cell check before the build passes, because the
+netlist uses only the two flop types that the decoder's netlist build
+replaces with the models of ``dv/gls``. ``gls-trk-top`` will run once the
+testbench leaves these parts out under ``NYL_NETLIST``.
+
+Not covered at gate level: timing, a routed netlist, the top-level tests,
+the bound checkers, soft reads and lookups that meet estimator or APB reads.
