@@ -646,9 +646,10 @@ Unit                  Flops  Largest registers
 
 The engine is above the layout limit of 40,000 cells after synthesis, so
 ``make pnr-trk`` stops at its cell count check before any layout step. It
-has not been laid out. The floorplan step of the flow was run once on the
-``synth-trk`` netlist to check the configuration, and the flow accepted it.
-The floorplan is given in the table below.
+has not been laid out. The flow's ``floorplan`` target was run once in the
+``synth-trk`` work folder, on commit ``a5793e5`` with the same netlist, to
+check the configuration, and the flow accepted it. The floorplan is given in
+the table below.
 
 =========================  ==============================================================
 Figure                     Floorplan
