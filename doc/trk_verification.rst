@@ -356,10 +356,13 @@ Test                Checks                                                      
 ``lookup_updates``  Lookups in every cycle on the contexts that jobs and writes
                     change, ``lkp_ready`` low no more than once per job and context
                     read
-``reset``           Reset in mid-traffic, then an APB read, a frame and a lookup        T5
-                    started in the first cycle after ``rst_n`` rises
+``reset``           Reset in mid-traffic, then a frame and a lookup from the first      T5
+                    cycle after ``rst_n`` rises and an APB read started there or in
+                    progress across the reset
 ``abort_sweep``     Abort in every cycle around the estimator's job with a full         T6
                     completion queue, with and without the next page waiting
+``abort_traffic``   Aborts at random points of random traffic, with the abort outcome
+                    of every job checked against its push and write cycles
 ``abort_frame``     Abort in the cycle of a frame's first beat and later in the frame,  T7
                     with no job behind, ``s_axis_tready`` high to TLAST
 ``write_sweep``     APB context write in every cycle around the estimator's read and    T4

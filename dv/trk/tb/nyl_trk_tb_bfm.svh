@@ -95,6 +95,14 @@ class nyl_trk_apb_bfm;
     if (!in_burst) key.put();
   endtask
 
+  // After the process of a transfer was killed
+  function void recover();
+    key = new(1);
+    in_burst = 1'b0;
+    burst_started = 1'b0;
+    idle();
+  endfunction
+
   // Between the two calls the caller must not wait, so that each setup
   // follows the last access cycle of the transfer before it
   task burst_begin();

@@ -16,6 +16,8 @@ class nyl_trk_tb_job;
   bit abort_window;
   longint unsigned abort_cycle;
   longint unsigned submit_cycle;
+  longint unsigned push_cycle;
+  longint unsigned write_cycle;
 endclass
 
 // =============================================================================
@@ -42,6 +44,7 @@ class nyl_trk_env;
   // The model's word equals the table memory's
   bit word_known[TrkContexts];
   int next_tag;
+  longint unsigned last_push_cycle;
 
   // Results
   int records;
@@ -392,6 +395,7 @@ class nyl_trk_env;
       fail($sformatf("model cannot complete tag %0d", item.job.tag));
     void'(model.head(expected));
     void'(model.pop());
+    find_push(item);
     if (item.abort_window) check_abort_outcome(item, got);
 
     records++;
@@ -429,33 +433,41 @@ class nyl_trk_env;
     pop_record(popped, got);
   endtask
 
+  // Records are pushed in job order and the estimator writes a job's context
+  // between the push before it and its own, which ties each write to its job
+  function void find_push(nyl_trk_tb_job item);
+    item.push_cycle = 0;
+    item.write_cycle = 0;
+    foreach (push_log[index])
+    if (push_log[index].tag == item.job.tag && push_log[index].cycle > last_push_cycle &&
+        item.push_cycle == 0)
+      item.push_cycle = push_log[index].cycle;
+    if (item.push_cycle == 0) begin
+      fail($sformatf("record of tag %0d popped without a push seen", item.job.tag));
+      return;
+    end
+    foreach (est_write_log[index])
+    if (est_write_log[index].ctx == item.job.ctx && est_write_log[index].cycle > last_push_cycle &&
+        est_write_log[index].cycle <= item.push_cycle && item.write_cycle == 0)
+      item.write_cycle = est_write_log[index].cycle;
+    last_push_cycle = item.push_cycle;
+  endfunction
+
   // An abort spares a job only when its context write was issued before or
   // in the abort cycle, or its record was pushed by then
   function void check_abort_outcome(nyl_trk_tb_job item, nyl_trk_cpl_t got);
-    longint unsigned push_cycle;
-    longint unsigned write_cycle;
     bit pushed;
     bit written;
-    push_cycle = 0;
-    write_cycle = 0;
-    foreach (push_log[index])
-    if (push_log[index].tag == item.job.tag && push_log[index].cycle >= item.submit_cycle &&
-        push_cycle == 0)
-      push_cycle = push_log[index].cycle;
-    foreach (est_write_log[index])
-    if (est_write_log[index].ctx == item.job.ctx && est_write_log[index].cycle >= item.submit_cycle &&
-        (push_cycle == 0 || est_write_log[index].cycle <= push_cycle) && write_cycle == 0)
-      write_cycle = est_write_log[index].cycle;
-    pushed = push_cycle != 0 && push_cycle <= item.abort_cycle;
-    written = write_cycle != 0 && write_cycle <= item.abort_cycle;
+    pushed = item.push_cycle != 0 && item.push_cycle <= item.abort_cycle;
+    written = item.write_cycle != 0 && item.write_cycle <= item.abort_cycle;
     if (got.status == TrkAborted && (pushed || written))
       fail($sformatf("tag %0d ABORTED although its %s came in cycle %0d, abort in cycle %0d",
                      item.job.tag, pushed ? "record push" : "context write",
-                     pushed ? push_cycle : write_cycle, item.abort_cycle));
+                     pushed ? item.push_cycle : item.write_cycle, item.abort_cycle));
     if (got.status != TrkAborted && !pushed && !written)
       fail($sformatf("tag %0d ends %s with the abort in cycle %0d, write in cycle %0d, push in cycle %0d",
-                     item.job.tag, StatusNames[got.status], item.abort_cycle, write_cycle,
-                     push_cycle));
+                     item.job.tag, StatusNames[got.status], item.abort_cycle, item.write_cycle,
+                     item.push_cycle));
   endfunction
 
   // Pop every record of the outstanding jobs
@@ -641,6 +653,7 @@ class nyl_trk_env;
     source.flush();
     jobs.delete();
     model.reset();
+    last_push_cycle = cycle;
   endfunction
 
   task begin_test();
@@ -653,6 +666,8 @@ class nyl_trk_env;
     drain();
     wait_cycles(8);
     check_queues_empty();
+    if (source.idle() && source.vif.tready !== 1'b0)
+      fail("s_axis_tready high with no job outstanding");
     check_errors();
     check_all_contexts();
     note($sformatf("%0d records, %0d context checks, %0d lookups (%0d with error, %0d stalled)",

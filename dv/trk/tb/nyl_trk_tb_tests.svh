@@ -215,6 +215,25 @@ task automatic test_submit_refuse(nyl_trk_env env);
     env.check_errors();
   end
 
+  // Unnamed bits read zero
+  begin
+    bit [11:0] addresses[6] = '{TrkRegJobCfg, TrkRegJobLevel, TrkRegJobSoft0, TrkRegJobSoft1,
+                                TrkRegCtxWdata0, TrkRegCtxWdata1};
+    bit [31:0] masks[6] = '{32'h00FF_13FF, 32'h0000_FFFF, 32'h00FF_FFFF, 32'h00FF_FFFF,
+                            32'h7FFF_FFFF, 32'hFFFF_FFFF};
+    foreach (addresses[index]) begin
+      bit [31:0] pattern;
+      pattern = $urandom;
+      env.reg_write(addresses[index], pattern);
+      env.reg_expect(addresses[index], pattern & masks[index], "staged register");
+      env.reg_write(addresses[index], 32'hFFFF_FFFF);
+      env.reg_expect(addresses[index], masks[index], "staged register of ones");
+    end
+    env.reg_write(TrkRegIrqEnable, 32'hFFFF_FFFF);
+    env.reg_expect(TrkRegIrqEnable, 32'h3, "IRQ_ENABLE of ones");
+    env.reg_write(TrkRegIrqEnable, 32'h2);
+  end
+
   // Offsets of unused levels are ignored
   job = env.random_job(1, 1, 4);
   job.soft_offset = {6{8'sd5}};
@@ -248,6 +267,7 @@ task automatic test_submit_refuse(nyl_trk_env env);
   env.reg_write(TrkRegJobCfg, 32'h1, 1'b1, 4'h7);
   env.reg_write(TrkRegSubmit, 32'h1, 1'b1, 4'hE);
   env.reg_expect(TrkRegAbort, 32'h0, "ABORT read");
+  env.reg_expect(TrkRegCtxCmd, 32'h0, "CTX_CMD read");
   env.reg_expect(TrkRegCplPop, 32'h0, "CPL_POP read");
   env.reg_expect(TrkRegSubmit, 32'h0, "SUBMIT read");
   env.check_errors();
@@ -371,6 +391,7 @@ task automatic test_reset(nyl_trk_env env);
     bit slverr;
     int tag;
     longint unsigned reset_release;
+    bit id_done;
 
     // Traffic, then reset at a random point
     fork
@@ -388,10 +409,23 @@ task automatic test_reset(nyl_trk_env env);
         disable fork;
       end
     join
-    env.apb.key = new(1);
+    env.apb.recover();
     env.fw = new(1);
-    env.apb.idle();
     env.forget_state();
+
+    // In odd rounds an ID read is in progress when reset is asserted, in
+    // even rounds it starts in the first cycle after rst_n rises
+    id_done = 1'b0;
+    env.apb.idle_max = 0;
+    if (round % 2 == 1) begin
+      fork
+        begin
+          env.apb.read(TrkRegId, value, slverr);
+          id_done = 1'b1;
+        end
+      join_none
+      env.wait_cycles($urandom_range(1, 3));
+    end
     #0.7;
     env.ctrl.rst_n <= 1'b0;
     env.wait_cycles($urandom_range(1, 4));
@@ -405,7 +439,7 @@ task automatic test_reset(nyl_trk_env env);
       env.model.words[ctx] = landed_word[ctx];
     end
 
-    // APB read, frame and lookup from the first cycle after reset
+    // Frame and lookup from the first cycle after reset
     job = env.random_job(0, 1 + round % 3, 3);
     tag = $urandom_range(255);
     job.tag = 8'(tag);
@@ -414,14 +448,22 @@ task automatic test_reset(nyl_trk_env env);
     frame.fill(tag, beats);
     frame.no_gaps = 1'b1;
     env.source.push(frame);
-    env.apb.idle_max = 0;
-    env.apb.read(TrkRegId, value, slverr);
+    if (round % 2 == 0) begin
+      env.apb.read(TrkRegId, value, slverr);
+      if (env.apb.setup_cycle > reset_release + 1)
+        fail($sformatf("ID read set up in cycle %0d, not the first after reset in cycle %0d",
+                       env.apb.setup_cycle, reset_release));
+    end else begin
+      while (!id_done) @(posedge env.ctrl.clk);
+    end
+
+    // Out of reset from the second cycle after rst_n rises, setup there
+    if (env.apb.done_cycle != reset_release + 4)
+      fail($sformatf("ID read across reset done in cycle %0d, expected %0d", env.apb.done_cycle,
+                     reset_release + 4));
     if (value !== TrkIdValue || slverr)
       fail($sformatf("ID read across reset gave 0x%08h, pslverr %0b", value, slverr));
     env.apb.idle_max = 2;
-    if (env.apb.setup_cycle > reset_release + 1)
-      fail($sformatf("ID read set up in cycle %0d, not the first after reset in cycle %0d",
-                     env.apb.setup_cycle, reset_release));
     env.reg_expect(TrkRegErrStatus, 32'h0, "ERR_STATUS after reset");
     env.reg_expect(TrkRegQueueStatus, 32'h0002_0000, "QUEUE_STATUS after reset");
     env.reg_expect(TrkRegIrqEnable, 32'h0, "IRQ_ENABLE after reset");

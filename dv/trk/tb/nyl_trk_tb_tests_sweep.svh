@@ -53,9 +53,7 @@ task automatic abort_case(nyl_trk_env env, int variant, bit update, int offset,
   if (frame.done && frame.last_cycle != reference)
     fail($sformatf("frame of tag %0d ended in cycle %0d, expected %0d with no gap", frame.tid,
                    frame.last_cycle, reference));
-  env.check_context(1);
-  env.check_context(2);
-  env.check_context(3);
+  env.check_all_contexts();
 endtask
 
 task automatic test_abort_sweep(nyl_trk_env env);
@@ -276,4 +274,32 @@ task automatic test_write_sweep(nyl_trk_env env);
   end
   note($sformatf("%0d context commands refused with CTX_BUSY", ctx_busy_refusals));
   if (ctx_busy_refusals == 0) fail("no context command found another in progress");
+endtask
+
+// =============================================================================
+// Aborts in random traffic
+// =============================================================================
+
+// Bursts of random jobs, each ended by an abort at a random point. No frame is
+// left waiting to start at the abort, so every job outstanding then has its
+// frame counted, in flight or discarded.
+task automatic test_abort_traffic(nyl_trk_env env);
+  lookups_on(50, 0, 7);
+  init_contexts(env, 0, 7);
+  env.source.gap_percent = 10;
+  for (int round = 0; round < env.count(40); round++) begin
+    int jobs;
+    jobs = $urandom_range(1, 10);
+    for (int index = 0; index < jobs; index++) begin
+      env.random_traffic_job($urandom_range(0, 7), $urandom_range(1, 3), $urandom_range(1, 24), 8);
+      if ($urandom_range(2) == 0) env.pop_record_any();
+    end
+    env.wait_cycles($urandom_range(0, 150));
+    while (env.source.frames.size() > 1 ||
+           (env.source.frames.size() == 1 && env.source.frames[0].accepted == 0))
+      @(posedge env.ctrl.clk);
+    env.abort();
+    env.drain();
+    if (round % 10 == 9) env.check_all_contexts();
+  end
 endtask
