@@ -269,6 +269,15 @@ module nyl_trk_tb;
 
   nyl_trk_env env;
 
+  // Waves with +DUMP=<file> in a build with tracing
+  initial begin
+    string dump_file;
+    if ($value$plusargs("DUMP=%s", dump_file)) begin
+      $dumpfile(dump_file);
+      $dumpvars(0, nyl_trk_tb);
+    end
+  end
+
   initial begin
     longint unsigned limit;
     if ($value$plusargs("STALL_LIMIT=%d", limit)) stall_limit = limit;

@@ -403,7 +403,9 @@ task automatic test_reset(nyl_trk_env env);
                                      $urandom_range(1, 20));
           end
           begin
+            // Take the bus between transfers, so that none is abandoned
             env.wait_cycles($urandom_range(50, 600));
+            env.apb.key.get();
           end
         join_any
         disable fork;
@@ -428,10 +430,12 @@ task automatic test_reset(nyl_trk_env env);
     end
     #0.7;
     env.ctrl.rst_n <= 1'b0;
+    note("reset asserted");
     env.wait_cycles($urandom_range(1, 4));
     #0.9;
     env.ctrl.rst_n <= 1'b1;
     reset_release = cycle;
+    note("reset released");
 
     // The table memory keeps its words
     for (int ctx = 0; ctx < TrkContexts; ctx++) begin
