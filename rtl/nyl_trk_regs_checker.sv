@@ -76,6 +76,7 @@ module nyl_trk_regs_checker
 
   logic                                                       apb_access_q;
   logic                                                       apb_setup_q;
+  logic                                                       abort_setup_q;
   logic             [TrkApbAddrW+TrkApbDataW+TrkApbDataW/8:0] apb_request_q;
   logic                                                       apb_error_q;
   logic                                                       abort_q;
@@ -96,6 +97,7 @@ module nyl_trk_regs_checker
     if (!rst_n) begin
       apb_access_q  <= 1'b0;
       apb_setup_q   <= 1'b0;
+      abort_setup_q <= 1'b0;
       apb_request_q <= '0;
       apb_error_q   <= 1'b0;
       abort_q       <= 1'b0;
@@ -114,6 +116,7 @@ module nyl_trk_regs_checker
     end else begin
       apb_access_q  <= apb_access;
       apb_setup_q   <= apb_start;
+      abort_setup_q <= apb_start && pwrite && paddr == TrkRegAbort && pstrb == '1;
       apb_request_q <= {paddr, pwrite, pwdata, pstrb};
       apb_error_q   <= apb_error;
       abort_q       <= regs_units_abort;
@@ -152,14 +155,16 @@ module nyl_trk_regs_checker
   // APB timing
   // ===========================================================================
 
-  // One wait state: setup, a first access cycle that acts and a second that
-  // completes
-  // The master moves from setup to access and holds its request
+  // A master that keeps psel after setup moves to access and holds its
+  // request. One that drops psel abandons the transfer, which the engine
+  // tolerates, so that traffic can be cut ahead of a reset.
   a_apb_setup_to_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !apb_setup_q || (psel && penable &&
-                                    {paddr, pwrite, pwdata, pstrb} == apb_request_q));
+                   !apb_setup_q || !psel ||
+                   (penable && {paddr, pwrite, pwdata, pstrb} == apb_request_q));
 
+  // One wait state: setup, a first access cycle that acts and a second that
+  // completes
   a_apb_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) pready == apb_access_q);
 
@@ -181,10 +186,11 @@ module nyl_trk_regs_checker
   a_pop_in_write :
   assert property (@(posedge clk) disable iff (!rst_n) !pop_ok || (apb_access && pwrite));
 
+  a_abort_from_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_abort == abort_setup_q);
+
   a_abort_in_first_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_units_abort == (apb_access && pwrite && paddr == TrkRegAbort &&
-                                        pstrb == '1));
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_units_abort || !psel || apb_access);
 
   // ===========================================================================
   // Job queue
