@@ -143,16 +143,20 @@ module nyl_trk_est
   // Page sums and fit
   // ===========================================================================
 
-  logic              side_start;
-  logic              side_done;
-  nyl_trk_est_sums_t sums;
-  logic              fit_start;
-  logic              fit_started_q;
-  logic              fit_done;
-  logic              fit_degenerate;
-  nyl_trk_est_t      fit_estimate;
-  logic              page_done_q;
-  logic              one_plane;
+  logic                                  side_start;
+  logic                                  side_done;
+  nyl_trk_est_sums_t                     sums;
+  logic                                  fit_start;
+  logic                                  fit_started_q;
+  logic                                  fit_done;
+  logic                                  fit_degenerate;
+  nyl_trk_est_t                          fit_estimate;
+  logic                                  page_done_q;
+  logic                                  page_done;
+  logic                                  one_plane;
+  logic                                  fin_start;
+  logic signed       [        TrkXW-1:0] dz;
+  logic signed       [TrkSigmaProdW-1:0] sigma_product;
 
   assign side_start = take;
   assign one_plane  = (page_q.job.planes == 2'd1);
@@ -173,10 +177,16 @@ module nyl_trk_est
       .est_fit_start     (fit_start),
       .est_fit_side10    (sums.side10),
       .est_fit_side01    (sums.side01),
+      .est_fit_mul_valid (fin_start),
+      .est_fit_mul_sigma (ctx_q.word.sigma),
+      .est_fit_mul_dz    (dz),
       .fit_est_done      (fit_done),
       .fit_est_degenerate(fit_degenerate),
-      .fit_est_estimate  (fit_estimate)
+      .fit_est_estimate  (fit_estimate),
+      .fit_est_product   (sigma_product)
   );
+
+  assign page_done = page_done_q | (side_done & one_plane) | (fit_done & fit_started_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +197,7 @@ module nyl_trk_est
       page_done_q   <= 1'b0;
     end else begin
       fit_started_q <= fit_started_q | fit_start;
-      page_done_q   <= page_done_q | (side_done & one_plane) | (fit_done & fit_started_q);
+      page_done_q   <= page_done;
     end
   end
 
@@ -195,8 +205,7 @@ module nyl_trk_est
   // Final stages: case, estimate, difference, step, new offset
   // ===========================================================================
 
-  localparam int unsigned ProdW = TrkSigmaW + TrkXW + 1;
-  localparam int unsigned SigmaSumW = ProdW - 9 + 1;
+  localparam int unsigned SigmaSumW = TrkSigmaProdW - 9 + 1;
   localparam int unsigned EstimateW = TrkOffsetW + 1;
   localparam int unsigned DiffW = TrkOffsetW + 2;
   localparam int unsigned StepW = DiffW + 1;
@@ -204,9 +213,8 @@ module nyl_trk_est
 
   logic [4:0] fin_q;
   logic       fin_done_q;
-  logic       fin_start;
 
-  assign fin_start = job_q & ~push_q & page_done_q & ctx_done_q & ~(|fin_q) & ~fin_done_q & ~take;
+  assign fin_start = job_q & ~push_q & page_done & ctx_done_q & ~(|fin_q) & ~fin_done_q & ~take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,14 +229,13 @@ module nyl_trk_est
     end
   end
 
-  // Stage 0: case and context-sigma product
+  // Stage 0: case, with the context-sigma product in the fit's multiplier
   logic         [TrkKW-1:0] k10;
   logic         [TrkKW-1:0] k01;
   logic                     both_kinds;
   logic                     fit_case;
   nyl_trk_dac_t             t_low;
   nyl_trk_dac_t             t_high;
-  logic signed  [TrkXW-1:0] dz;
 
   assign k10        = sums.side10.k;
   assign k01        = sums.side01.k;
@@ -263,7 +270,6 @@ module nyl_trk_est
   endfunction
 
   case_e                    case_q;
-  logic signed  [ProdW-1:0] prod_q;
   logic signed  [TrkDacW:0] t_sum_q;
   nyl_trk_est_t             one_q;
 
@@ -278,7 +284,6 @@ module nyl_trk_est
       end else begin
         case_q <= CaseClean;
       end
-      prod_q  <= ProdW'($signed({1'b0, ctx_q.word.sigma})) * ProdW'(dz);
       t_sum_q <= (TrkDacW + 1)'(sums.t_a) + (TrkDacW + 1)'(sums.t_b);
       if (k10 != '0) begin
         one_q <= sat_est((SigmaSumW'(t_low) <<< 4) - SigmaSumW'({1'b0, ctx_q.word.max_step}));
@@ -293,7 +298,7 @@ module nyl_trk_est
   nyl_trk_status_e status_q;
   logic signed [SigmaSumW-1:0] sigma_est;
 
-  assign sigma_est = (SigmaSumW'(t_sum_q) <<< 3) + SigmaSumW'((prod_q + ProdW'(256)) >>> 9);
+  assign sigma_est = (SigmaSumW'(t_sum_q) <<< 3) + SigmaSumW'((sigma_product + TrkSigmaProdW'(256)) >>> 9);
 
   always_ff @(posedge clk) begin
     if (fin_q[0]) begin

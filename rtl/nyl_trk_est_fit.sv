@@ -4,16 +4,21 @@
 // =============================================================================
 
 module nyl_trk_est_fit
+  import nyl_trk_pkg::*;
   import nyl_trk_est_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              est_fit_start,
-    input  nyl_trk_est_kind_t est_fit_side10,
-    input  nyl_trk_est_kind_t est_fit_side01,
-    output logic              fit_est_done,
-    output logic              fit_est_degenerate,
-    output nyl_trk_est_t      fit_est_estimate
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  est_fit_start,
+    input  nyl_trk_est_kind_t                     est_fit_side10,
+    input  nyl_trk_est_kind_t                     est_fit_side01,
+    input  logic                                  est_fit_mul_valid,
+    input  logic              [    TrkSigmaW-1:0] est_fit_mul_sigma,
+    input  logic signed       [        TrkXW-1:0] est_fit_mul_dz,
+    output logic                                  fit_est_done,
+    output logic                                  fit_est_degenerate,
+    output nyl_trk_est_t                          fit_est_estimate,
+    output logic signed       [TrkSigmaProdW-1:0] fit_est_product
 );
 
   localparam int unsigned KqW = TrkSumQW + TrkKW + 1;
@@ -21,26 +26,24 @@ module nyl_trk_est_fit
   localparam int unsigned MulAW = TrkZsumW;
   localparam int unsigned MulBW = 16;
   localparam int unsigned ProdW = MulAW + MulBW;
-  localparam int unsigned NumLoW = 14;
   localparam int unsigned DenLoW = 12;
   localparam int unsigned AccW = TrkDividendW - 1;
-  localparam int unsigned DdW = TrkDivisorW + 2;
   localparam int unsigned RemW = TrkDividendW + 3;
   localparam int unsigned DivW = TrkDivisorW + 1;
   localparam int unsigned StepW = 5;
+
+  localparam int unsigned NumLoW = 14;
 
   // Multiplier steps, one product per step from the start cycle
   localparam logic [StepW-1:0] StepTz1 = 5'd0;
   localparam logic [StepW-1:0] StepTz2 = 5'd1;
   localparam logic [StepW-1:0] StepTt1 = 5'd2;
   localparam logic [StepW-1:0] StepTt2 = 5'd3;
-  localparam logic [StepW-1:0] StepDdLo = 5'd4;
-  localparam logic [StepW-1:0] StepDdHi = 5'd5;
-  localparam logic [StepW-1:0] StepTnLo = 5'd6;
-  localparam logic [StepW-1:0] StepTnHi = 5'd7;
-  localparam logic [StepW-1:0] StepZdLo = 5'd8;
-  localparam logic [StepW-1:0] StepZdHi = 5'd9;
-  localparam logic [StepW-1:0] StepDivide = 5'd11;
+  localparam logic [StepW-1:0] StepTnLo = 5'd4;
+  localparam logic [StepW-1:0] StepTnHi = 5'd5;
+  localparam logic [StepW-1:0] StepZdLo = 5'd6;
+  localparam logic [StepW-1:0] StepZdHi = 5'd7;
+  localparam logic [StepW-1:0] StepDivide = 5'd9;
 
   // ===========================================================================
   // Step counter
@@ -73,7 +76,10 @@ module nyl_trk_est_fit
   // Products with the counts of used sides, two per step
   // ===========================================================================
 
-  localparam int unsigned TkInW = TrkSxzW;
+  // The first unit also forms the divisor k1 * (k2 * num) in place, so it is
+  // wider than the second
+  localparam int unsigned TkInAW = TrkDivisorW - 1;
+  localparam int unsigned TkInBW = TrkSxzW;
   localparam int unsigned TkOutW = TrkNumW;
 
   localparam logic [StepW-1:0] StepKp = 5'd0;
@@ -82,6 +88,8 @@ module nyl_trk_est_fit
   localparam logic [StepW-1:0] StepNum = 5'd3;
   localparam logic [StepW-1:0] StepZsum = 5'd4;
   localparam logic [StepW-1:0] StepDen = 5'd5;
+  localparam logic [StepW-1:0] StepKn = 5'd6;
+  localparam logic [StepW-1:0] StepDd = 5'd7;
 
   logic [TrkKW-1:0] k1;
   logic [TrkKW-1:0] k2;
@@ -89,17 +97,19 @@ module nyl_trk_est_fit
   assign k1 = est_fit_side10.k;
   assign k2 = est_fit_side01.k;
 
-  logic signed [TrkSxzW-1:0] sxz1_q;
-  logic signed [TrkSxzW-1:0] sxz2_q;
-  logic signed [TrkSxxW-1:0] sxx1_q;
-  logic signed [TrkSxxW-1:0] sxx2_q;
+  logic signed [    TrkSxzW-1:0] sxz1_q;
+  logic signed [    TrkSxzW-1:0] sxz2_q;
+  logic signed [    TrkSxxW-1:0] sxx1_q;
+  logic signed [    TrkSxxW-1:0] sxx2_q;
 
-  logic signed [  TkInW-1:0] times_a;
-  logic signed [  TkInW-1:0] times_b;
-  logic        [  TrkKW-1:0] k_a;
-  logic        [  TrkKW-1:0] k_b;
-  logic signed [  TrkDenW:0] times_sum;
-  logic signed [ TkOutW-1:0] times_diff;
+  logic signed [TrkDivisorW-1:0] dd_q;
+  logic signed [    TrkNumW-1:0] num_q;
+  logic signed [     TkInAW-1:0] times_a;
+  logic signed [     TkInBW-1:0] times_b;
+  logic        [      TrkKW-1:0] k_a;
+  logic        [      TrkKW-1:0] k_b;
+  logic signed [      TrkDenW:0] times_sum;
+  logic signed [     TkOutW-1:0] times_diff;
 
   always_comb begin
     k_a     = k1;
@@ -108,46 +118,53 @@ module nyl_trk_est_fit
     times_b = '0;
     case (step)
       StepKp: begin
-        times_a = TkInW'(est_fit_side10.p);
-        times_b = TkInW'(est_fit_side01.p);
+        times_a = TkInAW'(est_fit_side10.p);
+        times_b = TkInBW'(est_fit_side01.p);
       end
       StepKq: begin
-        times_a = $signed(TkInW'(est_fit_side10.q));
-        times_b = $signed(TkInW'(est_fit_side01.q));
+        times_a = $signed(TkInAW'(est_fit_side10.q));
+        times_b = $signed(TkInBW'(est_fit_side01.q));
       end
       StepTsum: begin
         k_a     = k2;
         k_b     = k1;
-        times_a = TkInW'(est_fit_side10.t);
-        times_b = TkInW'(est_fit_side01.t);
+        times_a = TkInAW'(est_fit_side10.t);
+        times_b = TkInBW'(est_fit_side01.t);
       end
       StepNum: begin
-        times_a = sxz2_q;
+        times_a = TkInAW'(sxz2_q);
         times_b = sxz1_q;
       end
       StepZsum: begin
         k_a     = k2;
         k_b     = k1;
-        times_a = TkInW'(est_fit_side10.z);
-        times_b = TkInW'(est_fit_side01.z);
+        times_a = TkInAW'(est_fit_side10.z);
+        times_b = TkInBW'(est_fit_side01.z);
       end
       StepDen: begin
         k_a     = k2;
         k_b     = k1;
-        times_a = TkInW'(sxx1_q);
-        times_b = TkInW'(sxx2_q);
+        times_a = TkInAW'(sxx1_q);
+        times_b = TkInBW'(sxx2_q);
+      end
+      StepKn: begin
+        k_a     = k2;
+        times_a = TkInAW'(num_q);
+      end
+      StepDd: begin
+        times_a = TkInAW'(dd_q);
       end
       default: ;
     endcase
   end
 
-  logic signed [TkOutW-1:0] times_ka;
+  logic signed [TrkDivisorW-1:0] times_ka;
   logic signed [TkOutW-1:0] times_kb;
 
-  assign times_ka   = TkOutW'(nyl_trk_times_k(TrkTimesKW'(times_a), k_a));
+  assign times_ka   = TrkDivisorW'(nyl_trk_times_k(TrkTimesKW'(times_a), k_a));
   assign times_kb   = TkOutW'(nyl_trk_times_k(TrkTimesKW'(times_b), k_b));
   assign times_sum  = (TrkDenW + 1)'(times_ka) + (TrkDenW + 1)'(times_kb);
-  assign times_diff = times_ka - times_kb;
+  assign times_diff = TkOutW'(times_ka) - times_kb;
 
   logic signed [     KqW-1:0] kq1_q;
   logic signed [     KqW-1:0] kq2_q;
@@ -155,8 +172,6 @@ module nyl_trk_est_fit
   logic signed [     KpW-1:0] kp2_q;
   logic signed [TrkTsumW-1:0] tsum_q;
   logic signed [TrkZsumW-1:0] zsum_q;
-  logic        [  TrkKkW-1:0] kk_q;
-  logic signed [ TrkNumW-1:0] num_q;
   logic signed [   TrkDenW:0] den_q;
 
   always_ff @(posedge clk) begin
@@ -165,7 +180,6 @@ module nyl_trk_est_fit
         StepKp: begin
           kp1_q <= KpW'(times_ka);
           kp2_q <= KpW'(times_kb);
-          kk_q  <= TrkKkW'(k1) * TrkKkW'(k2);
         end
         StepKq: begin
           kq1_q <= KqW'(times_ka);
@@ -175,6 +189,8 @@ module nyl_trk_est_fit
         StepNum:  num_q <= times_diff;
         StepZsum: zsum_q <= TrkZsumW'(times_diff);
         StepDen:  den_q <= times_sum;
+        StepKn:   dd_q <= times_ka;
+        StepDd:   dd_q <= times_ka;
         default:  ;
       endcase
     end
@@ -208,14 +224,6 @@ module nyl_trk_est_fit
         mul_a = MulAW'(est_fit_side01.t);
         mul_b = MulBW'(est_fit_side01.t);
       end
-      StepDdLo: begin
-        mul_a = MulAW'($signed({1'b0, num_q[NumLoW-1:0]}));
-        mul_b = MulBW'($signed({1'b0, kk_q}));
-      end
-      StepDdHi: begin
-        mul_a = MulAW'($signed(num_q[TrkNumW-1:NumLoW]));
-        mul_b = MulBW'($signed({1'b0, kk_q}));
-      end
       StepTnLo: begin
         mul_a = MulAW'(tsum_q);
         mul_b = MulBW'($signed({1'b0, num_q[NumLoW-1:0]}));
@@ -234,13 +242,20 @@ module nyl_trk_est_fit
       end
       default: ;
     endcase
+    // A fit left running by an aborted page gives way to the next page's product
+    if (est_fit_mul_valid) begin
+      mul_a = MulAW'(est_fit_mul_dz);
+      mul_b = MulBW'($signed({1'b0, est_fit_mul_sigma}));
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (active) begin
+    if (active || est_fit_mul_valid) begin
       prod_q <= ProdW'(mul_a) * ProdW'(mul_b);
     end
   end
+
+  assign fit_est_product = TrkSigmaProdW'(prod_q);
 
   // ===========================================================================
   // Centred sums and a degenerate slope
@@ -268,14 +283,11 @@ module nyl_trk_est_fit
   // Divisor and dividend
   // ===========================================================================
 
-  logic signed [ DdW-1:0] dd_q;
   logic signed [AccW-1:0] acc_q;
 
   always_ff @(posedge clk) begin
     if (busy_q) begin
       case (step_q)
-        StepDdLo + StepW'(1): dd_q <= DdW'(prod_q);
-        StepDdHi + StepW'(1): dd_q <= dd_q + (DdW'(prod_q) <<< NumLoW);
         StepTnLo + StepW'(1): acc_q <= AccW'(prod_q);
         StepTnHi + StepW'(1): acc_q <= acc_q + (AccW'(prod_q) <<< NumLoW);
         StepZdLo + StepW'(1): acc_q <= acc_q + AccW'(prod_q);
@@ -293,8 +305,7 @@ module nyl_trk_est_fit
 
   assign negative = acc_q[AccW-1];
   assign magnitude_term = RemW'(unsigned'(negative ? ~acc_q : acc_q)) << 4;
-  assign dividend       = magnitude_term + RemW'(unsigned'(dd_q[TrkDivisorW-1:0]))
-                        + (negative ? RemW'(16) : RemW'(0));
+  assign dividend = magnitude_term + RemW'(unsigned'(dd_q)) + (negative ? RemW'(16) : RemW'(0));
 
   always_ff @(posedge clk) begin
     if (busy_q && step_q == StepDivide) begin
@@ -318,34 +329,25 @@ module nyl_trk_est_fit
       .rst_n           (rst_n),
       .fit_div_start   (busy_q & (step_q == StepDivide) & ~est_fit_start),
       .fit_div_dividend(dividend),
-      .fit_div_divisor ({dd_q[TrkDivisorW-1:0], 1'b0}),
+      .fit_div_divisor ({dd_q, 1'b0}),
       .div_fit_done    (div_done),
       .div_fit_quotient(quotient)
   );
 
-  logic         done_q;
-  nyl_trk_est_t estimate_q;
+  // The quotient is held until the next start, so the estimate is taken from
+  // it without a flop
+  nyl_trk_est_t estimate;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q <= 1'b0;
+  always_comb begin
+    if (quotient[TrkQuotW-1]) begin
+      estimate = negative_q ? {1'b1, {(TrkEstW - 1) {1'b0}}} : {1'b0, {(TrkEstW - 1) {1'b1}}};
     end else begin
-      done_q <= div_done & ~active;
+      estimate = negative_q ? -nyl_trk_est_t'(quotient) : nyl_trk_est_t'(quotient);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (div_done) begin
-      if (quotient[TrkQuotW-1]) begin
-        estimate_q <= negative_q ? {1'b1, {(TrkEstW - 1) {1'b0}}} : {1'b0, {(TrkEstW - 1) {1'b1}}};
-      end else begin
-        estimate_q <= negative_q ? -nyl_trk_est_t'(quotient) : nyl_trk_est_t'(quotient);
-      end
-    end
-  end
-
-  assign fit_est_done       = done_q;
+  assign fit_est_done       = div_done & ~active;
   assign fit_est_degenerate = degenerate_q;
-  assign fit_est_estimate   = estimate_q;
+  assign fit_est_estimate   = estimate;
 
 endmodule

@@ -37,10 +37,12 @@ package nyl_trk_est_pkg;
   localparam int unsigned TrkDenW = 24;
   localparam int unsigned TrkTsumW = 15;
   localparam int unsigned TrkZsumW = 18;
-  localparam int unsigned TrkKkW = 6;
   localparam int unsigned TrkDividendW = 46;
   localparam int unsigned TrkDivisorW = 34;
   localparam int unsigned TrkQuotW = 12;
+
+  // Context-sigma product, taken from the fit's multiplier
+  localparam int unsigned TrkSigmaProdW = TrkSigmaW + TrkXW + 1;
 
   typedef logic signed [TrkZW-1:0] nyl_trk_z_t;
   typedef logic signed [TrkEstW-1:0] nyl_trk_est_t;
@@ -68,7 +70,7 @@ package nyl_trk_est_pkg;
   } nyl_trk_est_sums_t;
 
   // Product with a count of used sides, 0 to 7, as two adds
-  localparam int unsigned TrkTimesKW = 32;
+  localparam int unsigned TrkTimesKW = 36;
 
   function automatic logic signed [TrkTimesKW-1:0] nyl_trk_times_k(
       logic signed [TrkTimesKW-1:0] value, logic [TrkKW-1:0] k);

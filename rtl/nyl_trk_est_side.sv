@@ -20,14 +20,16 @@ module nyl_trk_est_side
 );
 
   // ===========================================================================
-  // Level issue, one level per cycle from the lowest
+  // Side issue, the 10 side then the 01 side of each level from the lowest
   // ===========================================================================
 
   logic                 issue_q;
   logic [TrkLevelW-1:0] issue_idx_q;
+  logic                 issue_kind_q;
   logic [TrkLevelW-1:0] issue_last;
   logic                 issue_first_q;
   logic [TrkLevelW-1:0] issue_level;
+  logic                 issue_end;
 
   always_comb begin
     case (est_side_page.job.planes)
@@ -46,37 +48,39 @@ module nyl_trk_est_side
     endcase
   end
 
+  assign issue_end = issue_kind_q & (issue_idx_q == issue_last);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q       <= 1'b0;
       issue_idx_q   <= '0;
+      issue_kind_q  <= 1'b0;
       issue_first_q <= 1'b0;
     end else if (est_side_start) begin
       issue_q       <= 1'b1;
       issue_idx_q   <= '0;
+      issue_kind_q  <= 1'b0;
       issue_first_q <= 1'b1;
     end else if (issue_q) begin
-      issue_q       <= (issue_idx_q != issue_last);
-      issue_idx_q   <= issue_idx_q + TrkLevelW'(1);
+      issue_q       <= ~issue_end;
+      issue_idx_q   <= issue_idx_q + TrkLevelW'(issue_kind_q);
+      issue_kind_q  <= ~issue_kind_q;
       issue_first_q <= 1'b0;
     end
   end
 
   // ===========================================================================
-  // Stage 0: logs of the level's counts
+  // Stage 0: log of the side's count and logs of the page counts
   // ===========================================================================
 
-  nyl_trk_count_t               e10_s0;
-  nyl_trk_count_t               e01_s0;
+  nyl_trk_count_t               e_s0;
   nyl_trk_dac_t                 t_s0;
-  logic           [TrkLogW-1:0] log_e10_s0;
-  logic           [TrkLogW-1:0] log_e01_s0;
+  logic           [TrkLogW-1:0] log_e_s0;
   logic           [TrkLogW-1:0] log_n0_s0;
   logic           [TrkLogW-1:0] log_n1_s0;
   logic           [TrkLogW-1:0] log_min_s0;
 
-  assign e10_s0 = est_side_page.e10[issue_level];
-  assign e01_s0 = est_side_page.e01[issue_level];
+  assign e_s0 = issue_kind_q ? est_side_page.e01[issue_level] : est_side_page.e10[issue_level];
 
   always_comb begin
     if (issue_level == TrkLevelW'(TrkHardLevel)) begin
@@ -88,14 +92,9 @@ module nyl_trk_est_side
     end
   end
 
-  nyl_trk_est_log u_log_e10 (
-      .count     (e10_s0),
-      .log2_count(log_e10_s0)
-  );
-
-  nyl_trk_est_log u_log_e01 (
-      .count     (e01_s0),
-      .log2_count(log_e01_s0)
+  nyl_trk_est_log u_log_e (
+      .count     (e_s0),
+      .log2_count(log_e_s0)
   );
 
   nyl_trk_est_log u_log_n0 (
@@ -115,11 +114,10 @@ module nyl_trk_est_side
 
   logic                       valid_s1_q;
   logic                       last_s1_q;
-  logic                       used10_s1_q;
-  logic                       used01_s1_q;
+  logic                       kind_s1_q;
+  logic                       used_s1_q;
   nyl_trk_dac_t               t_s1_q;
-  logic         [TrkLogW-1:0] log_e10_s1_q;
-  logic         [TrkLogW-1:0] log_e01_s1_q;
+  logic         [TrkLogW-1:0] log_e_s1_q;
   logic         [TrkLogW-1:0] log_n0_q;
   logic         [TrkLogW-1:0] log_n1_q;
   logic         [TrkLogW-1:0] log_min_q;
@@ -132,17 +130,16 @@ module nyl_trk_est_side
       last_s1_q  <= 1'b0;
     end else begin
       valid_s1_q <= issue_q & ~est_side_start;
-      last_s1_q  <= issue_q & ~est_side_start & (issue_idx_q == issue_last);
+      last_s1_q  <= issue_q & ~est_side_start & issue_end;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_q) begin
-      used10_s1_q  <= (e10_s0 >= TrkCountW'(est_side_page.job.min_err));
-      used01_s1_q  <= (e01_s0 >= TrkCountW'(est_side_page.job.min_err));
-      t_s1_q       <= t_s0;
-      log_e10_s1_q <= log_e10_s0;
-      log_e01_s1_q <= log_e01_s0;
+      kind_s1_q  <= issue_kind_q;
+      used_s1_q  <= (e_s0 >= TrkCountW'(est_side_page.job.min_err));
+      t_s1_q     <= t_s0;
+      log_e_s1_q <= log_e_s0;
     end
     if (issue_first_q) begin
       log_n0_q  <= log_n0_s0;
@@ -154,18 +151,21 @@ module nyl_trk_est_side
   end
 
   // ===========================================================================
-  // Stage 1: z values and significance
+  // Stage 1: z value and significance
   // ===========================================================================
 
-  logic signed [   TrkXW-1:0] x10_s1;
-  logic signed [   TrkXW-1:0] x01_s1;
-  logic        [TrkZIdxW-1:0] idx10_s1;
-  logic        [TrkZIdxW-1:0] idx01_s1;
-  logic signed [     TrkXW:0] excess10_s1;
-  logic signed [     TrkXW:0] excess01_s1;
+  logic        [ TrkLogW-1:0] log_own_s1;
+  logic        [ TrkLogW-1:0] log_other_s1;
+  logic                       other_zero_s1;
+  logic signed [   TrkXW-1:0] x_s1;
+  logic        [TrkZIdxW-1:0] idx_s1;
+  logic signed [     TrkXW:0] excess_s1;
 
-  assign x10_s1 = $signed({1'b0, log_n0_q}) - $signed({1'b0, log_e10_s1_q});
-  assign x01_s1 = $signed({1'b0, log_n1_q}) - $signed({1'b0, log_e01_s1_q});
+  assign log_own_s1    = kind_s1_q ? log_n1_q : log_n0_q;
+  assign log_other_s1  = kind_s1_q ? log_n0_q : log_n1_q;
+  assign other_zero_s1 = kind_s1_q ? n0_zero_q : n1_zero_q;
+
+  assign x_s1 = $signed({1'b0, log_own_s1}) - $signed({1'b0, log_e_s1_q});
 
   function automatic logic [TrkZIdxW-1:0] z_index(logic signed [TrkXW-1:0] x);
     logic signed [TrkXW-1:0] step;
@@ -178,27 +178,15 @@ module nyl_trk_est_side
     return TrkZIdxW'(step);
   endfunction
 
-  assign idx10_s1 = z_index(x10_s1);
-  assign idx01_s1 = z_index(x01_s1);
+  assign idx_s1 = z_index(x_s1);
 
   // Other population at this side's rate, against twice the minimum count
-  assign excess10_s1 = $signed(
-      {2'b00, log_n1_q}
+  assign excess_s1 = $signed(
+      {2'b00, log_other_s1}
   ) + $signed(
-      {2'b00, log_e10_s1_q}
+      {2'b00, log_e_s1_q}
   ) - $signed(
-      {2'b00, log_n0_q}
-  ) - $signed(
-      {2'b00, log_min_q}
-  ) - $signed(
-      {2'b00, TrkSigMargin}
-  );
-  assign excess01_s1 = $signed(
-      {2'b00, log_n0_q}
-  ) + $signed(
-      {2'b00, log_e01_s1_q}
-  ) - $signed(
-      {2'b00, log_n1_q}
+      {2'b00, log_own_s1}
   ) - $signed(
       {2'b00, log_min_q}
   ) - $signed(
@@ -207,13 +195,11 @@ module nyl_trk_est_side
 
   logic         valid_s2_q;
   logic         last_s2_q;
-  logic         used10_s2_q;
-  logic         used01_s2_q;
-  logic         sig10_s2_q;
-  logic         sig01_s2_q;
+  logic         kind_s2_q;
+  logic         used_s2_q;
+  logic         sig_s2_q;
   nyl_trk_dac_t t_s2_q;
-  nyl_trk_z_t   z10_s2_q;
-  nyl_trk_z_t   z01_s2_q;
+  nyl_trk_z_t   z_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,105 +213,63 @@ module nyl_trk_est_side
 
   always_ff @(posedge clk) begin
     if (valid_s1_q) begin
-      used10_s2_q <= used10_s1_q;
-      used01_s2_q <= used01_s1_q;
-      sig10_s2_q  <= ~n1_zero_q & (excess10_s1 >= 0);
-      sig01_s2_q  <= ~n0_zero_q & (excess01_s1 >= 0);
-      t_s2_q      <= t_s1_q;
-      z10_s2_q    <= $signed(TrkZTable[idx10_s1]);
-      z01_s2_q    <= $signed(TrkZTable[idx01_s1]);
+      kind_s2_q <= kind_s1_q;
+      used_s2_q <= used_s1_q;
+      sig_s2_q  <= ~other_zero_s1 & (excess_s1 >= 0);
+      t_s2_q    <= t_s1_q;
+      z_s2_q    <= $signed(TrkZTable[idx_s1]);
     end
   end
 
   // ===========================================================================
-  // Stage 2: products
+  // Stage 2: products and sums over the used sides
   // ===========================================================================
 
   localparam int unsigned TzW = TrkDacW + TrkZW;
   localparam int unsigned TtW = 2 * TrkDacW;
 
-  logic                   valid_s3_q;
-  logic                   last_s3_q;
-  logic                   used10_s3_q;
-  logic                   used01_s3_q;
-  logic                   sig10_s3_q;
-  logic                   sig01_s3_q;
-  nyl_trk_dac_t           t_s3_q;
-  nyl_trk_z_t             z10_s3_q;
-  nyl_trk_z_t             z01_s3_q;
-  logic signed  [TzW-1:0] tz10_s3_q;
-  logic signed  [TzW-1:0] tz01_s3_q;
-  logic signed  [TtW-1:0] tt_s3_q;
+  logic signed [TzW-1:0] tz_s2;
+  logic signed [TtW-1:0] tt_s2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3_q <= 1'b0;
-      last_s3_q  <= 1'b0;
-    end else begin
-      valid_s3_q <= valid_s2_q & ~est_side_start;
-      last_s3_q  <= last_s2_q & ~est_side_start;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s2_q) begin
-      used10_s3_q <= used10_s2_q;
-      used01_s3_q <= used01_s2_q;
-      sig10_s3_q  <= sig10_s2_q;
-      sig01_s3_q  <= sig01_s2_q;
-      t_s3_q      <= t_s2_q;
-      z10_s3_q    <= z10_s2_q;
-      z01_s3_q    <= z01_s2_q;
-      tz10_s3_q   <= TzW'(t_s2_q) * TzW'(z10_s2_q);
-      tz01_s3_q   <= TzW'(t_s2_q) * TzW'(z01_s2_q);
-      tt_s3_q     <= TtW'(t_s2_q) * TtW'(t_s2_q);
-    end
-  end
-
-  // ===========================================================================
-  // Stage 3: sums over the used sides
-  // ===========================================================================
+  assign tz_s2 = TzW'(t_s2_q) * TzW'(z_s2_q);
+  assign tt_s2 = TtW'(t_s2_q) * TtW'(t_s2_q);
 
   nyl_trk_est_sums_t sums_q;
+  nyl_trk_est_kind_t kind_sums;
+  nyl_trk_est_kind_t kind_next;
   logic              done_q;
 
-  function automatic nyl_trk_est_kind_t add_side(nyl_trk_est_kind_t sums, nyl_trk_dac_t t,
-                                                 nyl_trk_z_t z, logic signed [TzW-1:0] tz,
-                                                 logic signed [TtW-1:0] tt);
-    nyl_trk_est_kind_t next;
-    next.k = sums.k + TrkKW'(1);
-    next.t = sums.t + TrkSumTW'(t);
-    next.z = sums.z + TrkSumZW'(z);
-    next.q = sums.q + TrkSumQW'(unsigned'(tt));
-    next.p = sums.p + TrkSumPW'(tz);
-    return next;
-  endfunction
+  assign kind_sums   = kind_s2_q ? sums_q.side01 : sums_q.side10;
+  assign kind_next.k = kind_sums.k + TrkKW'(1);
+  assign kind_next.t = kind_sums.t + TrkSumTW'(t_s2_q);
+  assign kind_next.z = kind_sums.z + TrkSumZW'(z_s2_q);
+  assign kind_next.q = kind_sums.q + TrkSumQW'(unsigned'(tt_s2));
+  assign kind_next.p = kind_sums.p + TrkSumPW'(tz_s2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= valid_s3_q & last_s3_q & ~est_side_start;
+      done_q <= valid_s2_q & last_s2_q & ~est_side_start;
     end
   end
 
   always_ff @(posedge clk) begin
     if (est_side_start) begin
       sums_q <= '0;
-    end else if (valid_s3_q) begin
-      if (used10_s3_q) begin
-        sums_q.side10 <= add_side(sums_q.side10, t_s3_q, z10_s3_q, tz10_s3_q, tt_s3_q);
-        sums_q.sig10  <= sums_q.sig10 | sig10_s3_q;
+    end else if (valid_s2_q && used_s2_q) begin
+      if (!kind_s2_q) begin
+        sums_q.side10 <= kind_next;
+        sums_q.sig10  <= sums_q.sig10 | sig_s2_q;
         if (sums_q.side10.k == '0) begin
-          sums_q.t_a <= t_s3_q;
-          sums_q.z_a <= z10_s3_q;
+          sums_q.t_a <= t_s2_q;
+          sums_q.z_a <= z_s2_q;
         end
-      end
-      if (used01_s3_q) begin
-        sums_q.side01 <= add_side(sums_q.side01, t_s3_q, z01_s3_q, tz01_s3_q, tt_s3_q);
-        sums_q.sig01  <= sums_q.sig01 | sig01_s3_q;
-        sums_q.t_b    <= t_s3_q;
-        sums_q.z_b    <= z01_s3_q;
+      end else begin
+        sums_q.side01 <= kind_next;
+        sums_q.sig01  <= sums_q.sig01 | sig_s2_q;
+        sums_q.t_b    <= t_s2_q;
+        sums_q.z_b    <= z_s2_q;
       end
     end
   end
