@@ -79,9 +79,9 @@ progress. An abort in the cycle of a take applies to the job taken, so
 ``nyl_trk_hist`` marks it aborted. ``nyl_trk_regs`` marks every queued job
 that has not been taken aborted in the abort cycle.
 
-An ``ABORT`` write can't be refused, so ``nyl_trk_regs`` decodes it in the
-setup phase and ``regs_units_abort`` rises from a flop in the first access
-cycle, the abort cycle.
+An ``ABORT`` write with all four strobes set is never refused, so
+``nyl_trk_regs`` decodes it in the setup phase and ``regs_units_abort`` rises
+from a flop in the first access cycle, the abort cycle.
 
 3.2 Page handoff
 ----------------
