@@ -338,8 +338,8 @@ module nyl_trk_regs
   logic                              offer_valid_q;
   nyl_trk_offer_t                    offer_q;
 
-  // The abort has no refusal, so it is decoded in the setup phase and its
-  // flop marks the first access cycle, the abort cycle
+  // An abort with every strobe set has no refusal, so it is decoded in the
+  // setup phase and its flop marks the first access cycle, the abort cycle
   assign setup_abort = apb_start & pwrite & (apb_sel == SelAbort) & (pstrb == '1);
 
   assign job_take = hist_regs_offer_take;
