@@ -223,7 +223,8 @@ Lookup driver          Can request a lookup in every cycle with random context n
                        a chosen set, and holds a request until it is accepted.
 Lookup checker         Expects a response exactly 3 cycles after every accepted lookup and
                        in no other cycle, and compares it with the model's rounding of the
-                       word that had landed by the end of the acceptance cycle.
+                       word that had landed by the end of the acceptance cycle. Checks
+                       ``lkp_ready`` against the users of the table read port.
 Firmware               Job staging and submit, completion pop, abort, context read and write
                        commands with ``CTX_STATUS`` polling, interrupt enables.
 Scoreboard             Compares every completion record with the model, in order. At the
@@ -254,6 +255,9 @@ Signal                                                  Use
 ``est_ctx_wr_valid``, ``est_ctx_wr_ctx``                Context write cycle, for aborts
 ``hist_regs_unknown``                                   Event cycle of ``UNKNOWN_FRAME``, for a
                                                         clear that meets it
+``est_ctx_rd_valid``, ``ctx_est_rd_ready``,             Users of the table read port, for the
+``regs_ctx_cmd_valid``, ``regs_ctx_cmd``,               ``lkp_ready`` rule
+``ctx_regs_cmd_done``
 Unit signals of the microarchitecture specification,    Cover points only
 section 3
 ======================================================  =========================================
@@ -309,6 +313,10 @@ Abort cycle                        The first access cycle of the ``ABORT`` write
 Writes after a lookup              A lookup sees no write that lands after its acceptance cycle
 Context read time                  ``CTX_STATUS.busy`` is clear in a read set up 4 cycles or more
                                    after the access cycle of a read command
+``lkp_ready`` after reset          Low in the first cycle out of reset is accepted, because the
+                                   signal is driven from a flop. In every later cycle it is low
+                                   exactly when the estimator is granted the read port, or while
+                                   an APB read command is in progress
 Frame after an aborted offer       Not tested: a frame whose first beat comes after the abort cycle
                                    while the aborted job is still offered
 =================================  ==================================================================

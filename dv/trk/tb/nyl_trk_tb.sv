@@ -168,6 +168,25 @@ module nyl_trk_tb;
 
   lookup_t lookups[$];
 
+  // Read port users of the microarchitecture specification, section 3.4
+  logic estimator_grant;
+  logic apb_read_pending;
+  logic apb_read_pending_q;
+  logic first_out_of_reset;
+  logic in_reset_q;
+
+  assign first_out_of_reset = in_reset_q && !in_reset;
+
+  assign estimator_grant = u_dut.est_ctx_rd_valid && u_dut.ctx_est_rd_ready;
+  assign apb_read_pending = apb_read_pending_q ||
+      (u_dut.regs_ctx_cmd_valid && !u_dut.regs_ctx_cmd.write);
+
+  always @(posedge clk) begin
+    in_reset_q <= in_reset;
+    if (in_reset || u_dut.ctx_regs_cmd_done) apb_read_pending_q <= 1'b0;
+    else if (u_dut.regs_ctx_cmd_valid && !u_dut.regs_ctx_cmd.write) apb_read_pending_q <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (in_reset) begin
       lookups.delete();
@@ -217,6 +236,13 @@ module nyl_trk_tb;
       end
       if (lkp_if.valid && !lkp_if.ready) lookup_stalls++;
       if (!lkp_if.ready) lookup_ready_low++;
+
+      // The port is taken only by an estimator grant or an APB read command
+      if (estimator_grant && lkp_if.ready)
+        fail($sformatf("lkp_ready high in cycle %0d of an estimator read grant", cycle));
+      // A flop cannot rise before the second cycle out of reset
+      if (!lkp_if.ready && !estimator_grant && !apb_read_pending && !first_out_of_reset)
+        fail($sformatf("lkp_ready low in cycle %0d with no estimator or APB read", cycle));
 
       // Driver: a request is held until taken
       if (lkp_drive && (!lkp_if.valid || lkp_if.ready)) begin

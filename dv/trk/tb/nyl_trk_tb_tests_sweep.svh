@@ -300,6 +300,6 @@ task automatic test_abort_traffic(nyl_trk_env env);
       @(posedge env.ctrl.clk);
     env.abort();
     env.drain();
-    if (round % 10 == 9) env.check_all_contexts();
+    env.check_all_contexts();
   end
 endtask

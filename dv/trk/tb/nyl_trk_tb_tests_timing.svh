@@ -1,6 +1,6 @@
 // =============================================================================
 // nyl_trk_tb_tests_timing.svh
-// Input rate, latency and update tests of the tracking engine
+// Input rate, latency and gain tests
 // =============================================================================
 
 // Estimator cycles per job by plane count, from the algorithm specification
