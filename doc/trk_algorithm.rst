@@ -300,7 +300,7 @@ Page                                   Cycles from take to push
 =====================================  ==========================
 P = 1                                  12 at most
 P = 2                                  36 at most
-P = 3                                  40 at most
+P = 3                                  43 at most
 INPUT_ERROR or aborted when taken      3 at most
 =====================================  ==========================
 

@@ -202,16 +202,16 @@ module nyl_trk_est
   end
 
   // ===========================================================================
-  // Final stages: case, estimate, difference, step, new offset
+  // Final stages: case, estimate, step, new offset
   // ===========================================================================
 
   localparam int unsigned SigmaSumW = TrkSigmaProdW - 9 + 1;
-  localparam int unsigned EstimateW = TrkOffsetW + 1;
+  localparam int unsigned BaseW = TrkOffsetW + 1;
   localparam int unsigned DiffW = TrkOffsetW + 2;
   localparam int unsigned StepW = DiffW + 1;
   localparam int unsigned NewW = TrkOffsetW + 1;
 
-  logic [4:0] fin_q;
+  logic [2:0] fin_q;
   logic       fin_done_q;
 
   assign fin_start = job_q & ~push_q & page_done & ctx_done_q & ~(|fin_q) & ~fin_done_q & ~take;
@@ -224,7 +224,7 @@ module nyl_trk_est
       fin_q      <= '0;
       fin_done_q <= 1'b0;
     end else begin
-      fin_q      <= {fin_q[3:0], fin_start};
+      fin_q      <= {fin_q[1:0], fin_start};
       fin_done_q <= fin_done_q | fin_start;
     end
   end
@@ -272,6 +272,7 @@ module nyl_trk_est
   case_e                    case_q;
   logic signed  [TrkDacW:0] t_sum_q;
   nyl_trk_est_t             one_q;
+  logic signed  [BaseW-1:0] base_q;
 
   always_ff @(posedge clk) begin
     if (fin_start) begin
@@ -285,6 +286,7 @@ module nyl_trk_est
         case_q <= CaseClean;
       end
       t_sum_q <= (TrkDacW + 1)'(sums.t_a) + (TrkDacW + 1)'(sums.t_b);
+      base_q  <= (BaseW'(page_q.job.read_offset) <<< TrkFracW) - BaseW'(ctx_q.word.offset);
       if (k10 != '0) begin
         one_q <= sat_est((SigmaSumW'(t_low) <<< 4) - SigmaSumW'({1'b0, ctx_q.word.max_step}));
       end else begin
@@ -324,30 +326,19 @@ module nyl_trk_est
     end
   end
 
-  // Stage 2: difference from the tracked offset
-  logic signed [DiffW-1:0] diff_q;
-  logic signed [EstimateW-1:0] estimate;
-
-  assign estimate = (EstimateW'(page_q.job.read_offset) <<< TrkFracW) + EstimateW'(est_q);
-
-  always_ff @(posedge clk) begin
-    if (fin_q[1]) begin
-      diff_q <= DiffW'(estimate) - DiffW'(ctx_q.word.offset);
-    end
-  end
-
-  // Stage 3: rounded, shifted and clipped step
+  // Stage 2: rounded, shifted and clipped step, the estimate entering as
+  // its difference from the tracked offset
   logic signed [ StepW-1:0] half;
   logic signed [ StepW-1:0] shifted;
   logic signed [ StepW-1:0] max_step;
   logic signed [TrkStepW:0] step_q;
 
   assign half     = (ctx_q.word.gain == '0) ? '0 : StepW'(1) <<< (ctx_q.word.gain - TrkGainW'(1));
-  assign shifted  = (StepW'(diff_q) + half) >>> ctx_q.word.gain;
+  assign shifted  = (StepW'(base_q) + StepW'(est_q) + half) >>> ctx_q.word.gain;
   assign max_step = StepW'({1'b0, ctx_q.word.max_step});
 
   always_ff @(posedge clk) begin
-    if (fin_q[2]) begin
+    if (fin_q[1]) begin
       if (shifted > max_step) begin
         step_q <= (TrkStepW + 1)'(max_step);
       end else if (shifted < -max_step) begin
@@ -358,23 +349,18 @@ module nyl_trk_est
     end
   end
 
-  // Stage 4: new offset, upper limit first
+  // Stage 3: new offset, upper limit first, into the record and the word
   logic signed     [NewW-1:0] moved;
   logic signed     [NewW-1:0] upper;
   logic signed     [NewW-1:0] lower;
   logic signed     [NewW-1:0] below_upper;
-  nyl_trk_offset_t            new_q;
+  nyl_trk_offset_t            new_offset;
 
   assign moved       = NewW'(ctx_q.word.offset) + NewW'(step_q);
   assign upper       = NewW'(ctx_q.word.upper) <<< TrkFracW;
   assign lower       = NewW'(ctx_q.word.lower) <<< TrkFracW;
   assign below_upper = (moved > upper) ? upper : moved;
-
-  always_ff @(posedge clk) begin
-    if (fin_q[3]) begin
-      new_q <= TrkOffsetW'((below_upper < lower) ? lower : below_upper);
-    end
-  end
+  assign new_offset  = TrkOffsetW'((below_upper < lower) ? lower : below_upper);
 
   // ===========================================================================
   // Context write and record push
@@ -387,12 +373,12 @@ module nyl_trk_est
   nyl_trk_status_e status_push;
   nyl_trk_cpl_t    cpl_d;
   nyl_trk_cpl_t    cpl_q;
-  nyl_trk_ctx_t    word_q;
+  nyl_trk_offset_t new_q;
 
   assign writes = (status_q == TrkUpdated) | (status_q == TrkOneSided);
   assign abort_push = job_q & ~push_q & ~take & (abort_any | skip_q) & rd_quiet
                     & (rsv_done_q | reserve_q);
-  assign fin_push = fin_q[4] & job_q & ~push_q & ~take;
+  assign fin_push = fin_q[2] & job_q & ~push_q & ~take;
   assign push_d = fin_push | abort_push;
 
   always_comb begin
@@ -412,7 +398,7 @@ module nyl_trk_est
         cpl_d.e10      = page_q.e10[TrkHardLevel];
         cpl_d.e01      = page_q.e01[TrkHardLevel];
         cpl_d.estimate = TrkOffsetW'(est_q);
-        cpl_d.offset   = new_q;
+        cpl_d.offset   = new_offset;
       end
       TrkNoUpdate: begin
         cpl_d.e10      = page_q.e10[TrkHardLevel];
@@ -447,11 +433,19 @@ module nyl_trk_est
     if (push_d) begin
       cpl_q <= cpl_d;
     end
-    if (fin_q[4]) begin
-      word_q        <= ctx_q.word;
-      word_q.offset <= new_q;
-      word_q.pages  <= (ctx_q.word.pages == PagesMax) ? PagesMax : ctx_q.word.pages + TrkPagesW'(1);
+    if (fin_q[2]) begin
+      new_q <= new_offset;
     end
+  end
+
+  // The word is formed from the context word as read, which stays until the
+  // next page's read returns
+  nyl_trk_ctx_t word;
+
+  always_comb begin
+    word        = ctx_q.word;
+    word.offset = new_q;
+    word.pages  = (ctx_q.word.pages == PagesMax) ? PagesMax : ctx_q.word.pages + TrkPagesW'(1);
   end
 
   // ===========================================================================
@@ -466,7 +460,7 @@ module nyl_trk_est
   assign est_ctx_rd_ctx       = page_q.job.ctx;
   assign est_ctx_wr_valid     = wr_valid_q;
   assign est_ctx_wr_ctx       = page_q.job.ctx;
-  assign est_ctx_wr_word      = word_q;
+  assign est_ctx_wr_word      = word;
   assign est_ctx_hold         = hold_q;
   assign est_ctx_hold_ctx     = page_q.job.ctx;
 

@@ -38,7 +38,7 @@ module nyl_trk_est_checker
   // Cycles from take to push, waits for room and for the grant not counted
   localparam int unsigned CyclesOnePlane = 12;
   localparam int unsigned CyclesTwoPlanes = 36;
-  localparam int unsigned CyclesThreePlanes = 40;
+  localparam int unsigned CyclesThreePlanes = 43;
   localparam int unsigned CyclesSkipped = 3;
   localparam int unsigned CycleW = 8;
 

@@ -1,6 +1,6 @@
 // =============================================================================
 // nyl_trk_est_div.sv
-// Radix-4 serial divider of the fit
+// Serial divider of the fit
 // =============================================================================
 
 module nyl_trk_est_div #(
@@ -17,42 +17,35 @@ module nyl_trk_est_div #(
     output logic [QuotW-1:0] div_fit_quotient
 );
 
-  localparam int unsigned Digits = QuotW / 2;
-  localparam int unsigned CountW = $clog2(Digits);
-  localparam int unsigned Lead = QuotW - 2;
+  localparam int unsigned CountW = $clog2(QuotW);
+  localparam int unsigned Lead = QuotW - 1;
+  localparam int unsigned TopW = RemW - Lead;
 
   logic              busy_q;
   logic [CountW-1:0] count_q;
   logic              done_q;
   logic [  RemW-1:0] rem_q;
-  logic [  RemW-1:0] once_q;
-  logic [  RemW-1:0] thrice_q;
-  logic [ QuotW-1:0] quot_q;
 
-  // Two quotient bits per cycle, from the top pair
-  logic [    RemW:0] less_once;
-  logic [    RemW:0] less_twice;
-  logic [    RemW:0] less_thrice;
-  logic [       1:0] digit;
+  // One quotient bit per cycle from the top. The divisor is held by the fit,
+  // and the remainder moves left past it, with the quotient bits shifted in
+  // below. A quotient of 2^(QuotW-1) or more sets the top bit, which the fit
+  // takes as saturation, so the bits below it need not be exact.
+  logic [  TopW-1:0] top;
+  logic [    TopW:0] less;
+  logic              digit;
+  // The top bit is zero unless the quotient saturates, so the shift drops it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  RemW-1:0] rem_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign less_once   = {1'b0, rem_q} - {1'b0, once_q};
-  assign less_twice  = {1'b0, rem_q} - {once_q, 1'b0};
-  assign less_thrice = {1'b0, rem_q} - {1'b0, thrice_q};
+  assign top   = rem_q[RemW-1:Lead];
+  assign less  = {1'b0, top} - (TopW + 1)'(fit_div_divisor);
+  assign digit = ~less[TopW];
 
   always_comb begin
-    if (!less_thrice[RemW]) begin
-      digit    = 2'd3;
-      rem_next = less_thrice[RemW-1:0];
-    end else if (!less_twice[RemW]) begin
-      digit    = 2'd2;
-      rem_next = less_twice[RemW-1:0];
-    end else if (!less_once[RemW]) begin
-      digit    = 2'd1;
-      rem_next = less_once[RemW-1:0];
-    end else begin
-      digit    = 2'd0;
-      rem_next = rem_q;
+    rem_next = rem_q;
+    if (digit) begin
+      rem_next[RemW-1:Lead] = less[TopW-1:0];
     end
   end
 
@@ -65,7 +58,7 @@ module nyl_trk_est_div #(
       done_q <= busy_q & (count_q == '0) & ~fit_div_start;
       if (fit_div_start) begin
         busy_q  <= 1'b1;
-        count_q <= CountW'(Digits - 1);
+        count_q <= CountW'(QuotW - 1);
       end else if (busy_q) begin
         busy_q  <= (count_q != '0);
         count_q <= count_q - CountW'(1);
@@ -73,22 +66,15 @@ module nyl_trk_est_div #(
     end
   end
 
-  // The divisor stays below 2^DivW, so its shifted multiples fit the remainder
   always_ff @(posedge clk) begin
     if (fit_div_start) begin
-      rem_q    <= fit_div_dividend;
-      once_q   <= RemW'(fit_div_divisor) << Lead;
-      thrice_q <= (RemW'(fit_div_divisor) + (RemW'(fit_div_divisor) << 1)) << Lead;
-      quot_q   <= '0;
+      rem_q <= fit_div_dividend;
     end else if (busy_q) begin
-      rem_q    <= rem_next;
-      once_q   <= once_q >> 2;
-      thrice_q <= thrice_q >> 2;
-      quot_q   <= {quot_q[QuotW-3:0], digit};
+      rem_q <= {rem_next[RemW-2:0], digit};
     end
   end
 
   assign div_fit_done     = done_q;
-  assign div_fit_quotient = quot_q;
+  assign div_fit_quotient = rem_q[QuotW-1:0];
 
 endmodule

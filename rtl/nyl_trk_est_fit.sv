@@ -21,8 +21,6 @@ module nyl_trk_est_fit
     output logic signed       [TrkSigmaProdW-1:0] fit_est_product
 );
 
-  localparam int unsigned KqW = TrkSumQW + TrkKW + 1;
-  localparam int unsigned KpW = TrkSumPW + TrkKW;
   localparam int unsigned MulAW = TrkZsumW;
   localparam int unsigned MulBW = 16;
   localparam int unsigned ProdW = MulAW + MulBW;
@@ -104,6 +102,7 @@ module nyl_trk_est_fit
 
   logic signed [TrkDivisorW-1:0] dd_q;
   logic signed [    TrkNumW-1:0] num_q;
+  logic signed [      ProdW-1:0] prod_q;
   logic signed [     TkInAW-1:0] times_a;
   logic signed [     TkInBW-1:0] times_b;
   logic        [      TrkKW-1:0] k_a;
@@ -166,10 +165,6 @@ module nyl_trk_est_fit
   assign times_sum  = (TrkDenW + 1)'(times_ka) + (TrkDenW + 1)'(times_kb);
   assign times_diff = TkOutW'(times_ka) - times_kb;
 
-  logic signed [     KqW-1:0] kq1_q;
-  logic signed [     KqW-1:0] kq2_q;
-  logic signed [     KpW-1:0] kp1_q;
-  logic signed [     KpW-1:0] kp2_q;
   logic signed [TrkTsumW-1:0] tsum_q;
   logic signed [TrkZsumW-1:0] zsum_q;
   logic signed [   TrkDenW:0] den_q;
@@ -178,12 +173,12 @@ module nyl_trk_est_fit
     if (active) begin
       case (step)
         StepKp: begin
-          kp1_q <= KpW'(times_ka);
-          kp2_q <= KpW'(times_kb);
+          sxz1_q <= TrkSxzW'(times_ka);
+          sxz2_q <= TrkSxzW'(times_kb);
         end
         StepKq: begin
-          kq1_q <= KqW'(times_ka);
-          kq2_q <= KqW'(times_kb);
+          sxx1_q <= TrkSxxW'(times_ka);
+          sxx2_q <= TrkSxxW'(times_kb);
         end
         StepTsum: tsum_q <= TrkTsumW'(times_sum);
         StepNum:  num_q <= times_diff;
@@ -194,6 +189,17 @@ module nyl_trk_est_fit
         default:  ;
       endcase
     end
+
+    // Centred sums, in place of the products with the counts
+    if (busy_q && !est_fit_start) begin
+      case (step_q)
+        StepTz1 + StepW'(1): sxz1_q <= sxz1_q - TrkSxzW'(prod_q);
+        StepTz2 + StepW'(1): sxz2_q <= sxz2_q - TrkSxzW'(prod_q);
+        StepTt1 + StepW'(1): sxx1_q <= sxx1_q - TrkSxxW'(prod_q);
+        StepTt2 + StepW'(1): sxx2_q <= sxx2_q - TrkSxxW'(prod_q);
+        default:             ;
+      endcase
+    end
   end
 
   // ===========================================================================
@@ -202,7 +208,6 @@ module nyl_trk_est_fit
 
   logic signed [MulAW-1:0] mul_a;
   logic signed [MulBW-1:0] mul_b;
-  logic signed [ProdW-1:0] prod_q;
 
   always_comb begin
     mul_a = '0;
@@ -258,7 +263,7 @@ module nyl_trk_est_fit
   assign fit_est_product = TrkSigmaProdW'(prod_q);
 
   // ===========================================================================
-  // Centred sums and a degenerate slope
+  // Degenerate slope
   // ===========================================================================
 
   logic degenerate_q;
@@ -266,13 +271,7 @@ module nyl_trk_est_fit
   always_ff @(posedge clk) begin
     if (busy_q) begin
       case (step_q)
-        StepTz1 + StepW'(1): sxz1_q <= TrkSxzW'(kp1_q) - TrkSxzW'(prod_q);
-        StepTz2 + StepW'(1): sxz2_q <= TrkSxzW'(kp2_q) - TrkSxzW'(prod_q);
-        StepTt1 + StepW'(1): sxx1_q <= kq1_q - TrkSxxW'(prod_q);
-        StepTt2 + StepW'(1): begin
-          sxx2_q       <= kq2_q - TrkSxxW'(prod_q);
-          degenerate_q <= (num_q <= 0);
-        end
+        StepTt2 + StepW'(1): degenerate_q <= (num_q <= 0);
         StepDen + StepW'(1): degenerate_q <= degenerate_q | (den_q == 0);
         default:             ;
       endcase
