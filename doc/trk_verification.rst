@@ -289,13 +289,15 @@ the record. The testbench then checks that a job kept its own status exactly
 when its record was pushed, or its context write issued, no later than the
 abort cycle, and that the context agrees.
 
-After a context write, the record of the job decides whether the write landed
-before the job's read (the record matches the model run on the written word)
-or was held (the record matches the model run on the old word). The
-testbench checks that a write issued no later than the TLAST beat was seen,
-that a write issued after the record push was not, and that a held write
-landed after the push. The job behind on the same context must see the
-written word, and the final word must agree with the model.
+After a context write, its landing cycle at the table's write port decides
+the order. A write that lands before the job's record push landed before the
+job's read, because a held context takes no APB write, and the record must
+then match the model run on the written word. A write that lands later was
+held, and the record must match the model run on the old word. The testbench
+also checks that a write issued no later than the TLAST beat was seen and
+that a write issued after the record push was not. The job behind on the
+same context must see the written word, and the final word must agree with
+the model.
 
 3.4 Readings of the specification
 ---------------------------------

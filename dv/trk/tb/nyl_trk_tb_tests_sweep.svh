@@ -158,6 +158,7 @@ task automatic write_case(nyl_trk_env env, int kind, int ctx, int offset, output
   bit held_write;
   bit first_write;
   bit refused;
+  bit written_first;
   longint unsigned command_cycle;
   longint unsigned push_cycle;
   longint unsigned land_cycle;
@@ -203,40 +204,39 @@ task automatic write_case(nyl_trk_env env, int kind, int ctx, int offset, output
 
   push_cycle = 0;
   foreach (push_log[index])
-  if (push_log[index].tag == job.job.tag && push_log[index].cycle >= job.submit_cycle)
+  if (push_log[index].tag == job.job.tag && push_log[index].cycle >= job.submit_cycle &&
+      push_cycle == 0)
     push_cycle = push_log[index].cycle;
   land_cycle = 0;
   foreach (table_write_log[index])
   if (table_write_log[index].ctx == ctx && table_write_log[index].word == word &&
-      table_write_log[index].cycle >= command_cycle)
+      table_write_log[index].cycle >= command_cycle && land_cycle == 0)
     land_cycle = table_write_log[index].cycle;
   late = command_cycle > push_cycle;
 
-  if (got == first) begin
-    // Landed before the read
-    if (command_cycle > push_cycle)
-      fail($sformatf("tag %0d saw a context write issued after its record was pushed",
-                     job.job.tag));
-    env.model.context_write(ctx, word);
-    env.word_known[ctx] = 1'b1;
-    env.pop_record_any();
-  end else if (got == held) begin
-    // Held until the record was pushed
-    if (command_cycle <= reference)
-      fail($sformatf("tag %0d did not see a context write issued in cycle %0d, before its TLAST",
-                     job.job.tag, command_cycle));
-    if (land_cycle <= push_cycle)
-      fail($sformatf("held write landed in cycle %0d, record pushed in cycle %0d", land_cycle,
-                     push_cycle));
-    env.pop_record_any();
-    env.model.context_write(ctx, word);
-    env.word_known[ctx] = 1'b1;
-  end else begin
+  // A write that lands before the push landed before the read, because a
+  // held context takes no APB write. The record must follow that order, which
+  // also decides when both orders give the same record.
+  written_first = land_cycle != 0 && land_cycle < push_cycle;
+  if (land_cycle == 0) fail($sformatf("context write to %0d never landed", ctx));
+  if (written_first && command_cycle > push_cycle)
+    fail($sformatf("tag %0d saw a context write issued after its record was pushed",
+                   job.job.tag));
+  if (!written_first && command_cycle <= reference)
+    fail($sformatf("tag %0d did not see a context write issued in cycle %0d, before its TLAST",
+                   job.job.tag, command_cycle));
+  if (got !== (written_first ? first : held)) begin
     env.describe("got        ", got);
     env.describe("write first", first);
     env.describe("write held ", held);
-    fail($sformatf("tag %0d record matches neither order with the write in cycle %0d",
-                   job.job.tag, command_cycle));
+    fail($sformatf("tag %0d record does not follow its write, command in cycle %0d, landed in %0d, push in %0d",
+                   job.job.tag, command_cycle, land_cycle, push_cycle));
+  end
+  if (written_first) begin
+    env.model.context_write(ctx, word);
+    env.word_known[ctx] = 1'b1;
+    env.pop_record_any();
+  end else begin
     env.pop_record_any();
     env.model.context_write(ctx, word);
     env.word_known[ctx] = 1'b1;
