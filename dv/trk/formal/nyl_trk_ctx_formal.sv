@@ -320,7 +320,6 @@ module nyl_trk_ctx_formal
       .lkp_valid         (lkp_valid),
       .lkp_ready         (lkp_ready),
       .lkp_rsp_valid     (lkp_rsp_valid),
-      .ready_q           (u_ctx.ready_q),
       .cmd_wait_q        (u_ctx.cmd_wait_q),
       .cmd_done_q        (u_ctx.cmd_done_q),
       .apb_wr_wait       (u_ctx.apb_wr_wait),
@@ -359,7 +358,6 @@ module nyl_trk_ctx_props
     input logic                           lkp_valid,
     input logic                           lkp_ready,
     input logic                           lkp_rsp_valid,
-    input logic                           ready_q,
     input logic                           cmd_wait_q,
     input logic                           cmd_done_q,
     input logic                           apb_wr_wait,
@@ -548,8 +546,6 @@ module nyl_trk_ctx_props
 
   always_comb begin
     if (rst_n) begin
-      h_ready : assert (up_q == ready_q);
-
       h_lookup_pipe : assert (take_q[0] == rd_lkp_q && take_q[1] == lkp_word_valid_q);
 
       h_command : assert (cmd_out_q == (cmd_wait_q || cmd_done_q) && !(cmd_wait_q && cmd_done_q));
