@@ -1,0 +1,575 @@
+..
+   ==========================================================================
+   trk_verification.rst
+   Tracking engine model, measurement, testbench and test plan
+   ==========================================================================
+
+======================================================
+Nylon-LDPC Read-Threshold Tracking Engine Verification
+======================================================
+
+1. Reference model
+==================
+
+The reference model ``nyl_trk_model_pkg`` is a SystemVerilog package that
+imports ``nyl_trk_pkg`` and is built with Verilator. It is written from the
+interface specification and the algorithm specification only, and it gives
+the expected result of every transaction that the testbench can observe. The
+classes and functions of the package are given in the table below. The files
+sit in ``dv/trk/model``.
+
+==========================  =============================  ====================================================
+Name                        File                           Contents
+==========================  =============================  ====================================================
+``nyl_trk_random``          ``nyl_trk_model_page.svh``     Seeded splitmix64 source or the global ``$urandom``
+                                                           stream, uniform and Box-Muller Gaussian draws
+``nyl_trk_page_model``      ``nyl_trk_model_page.svh``     Drifting page model (section 2.1)
+``nyl_trk_count``           ``nyl_trk_model_page.svh``     Counts of a frame from its beats
+``nyl_trk_estimator``       ``nyl_trk_model_est.svh``      Page estimate, context update, completion record
+``nyl_trk_engine_model``    ``nyl_trk_model_engine.svh``   Contexts, submit checks, job and completion queues,
+                                                           aborts, pops, lookups
+``test_trk_model``          ``test_trk_model.sv``          Self-check of the model
+==========================  =============================  ====================================================
+
+1.1 Estimator
+-------------
+
+``nyl_trk_estimator.run`` takes a page (``nyl_trk_page_t``) and the context
+as read (``nyl_trk_ctx_rsp_t``) and returns the completion record, the new
+context word and whether the word is written. The status follows the rules of
+the interface specification, sections 6.2 and 7, with an aborted page first.
+The logarithm, the z values, the common-slope fit, the context-sigma and
+one-sided estimates and the update follow the algorithm specification, with
+the fit on 64-bit integers and the quotient formed by division. ``LOG_TABLE``
+and ``Z_TABLE`` are computed by the model from their definitions, with its own
+Gaussian tail (erfc with a fractional error below 1.2e-7) and a bisection for
+the inverse, rather than read from the generated table. The z values, the fit
+terms and the case taken by the last page are kept in the object for
+debugging.
+
+1.2 Engine
+----------
+
+``nyl_trk_engine_model`` holds the 256 context words with a valid flag and a
+parity-error flag each. A context write stores the word, sets the valid flag
+and clears the parity-error flag, and reset clears the valid flags only,
+because the table memory is not reset. A submit applies the checks of the
+interface specification, section 4.2, in table order and sets the sticky bit
+of the first one that fails. The job queue and the completion queue hold 8
+entries each. The testbench reports the outcome of the offered job's frame
+(counted, with its counts, wrong length or aborted), and ``complete`` then
+retires the oldest job through the estimator against the current context
+state and pushes its record. Jobs aborted before they were offered are passed
+over by the offer, as the input unit takes them without a frame.
+
+Choices that depend on timing are inputs from the testbench, which judges
+them from observed behaviour. The model is told when an APB context write has
+landed, how many of the oldest outstanding jobs an abort spares because their
+context write had been issued, and when a record is pushed or popped. It then
+gives the state that is consistent with those choices. A lookup returns the
+tracked offset rounded to a DAC step, a half rounded up, saturated to -128 to
+127, and an error for a context that is not valid or fails parity.
+
+1.3 Self-check
+--------------
+
+``make test-trk-model`` (``dv/trk/model/model.mk``, built in
+``build/model/trk``) runs ``test_trk_model``, which stops with an error on the
+first run that has a mismatch and lists every failing check. Its expected
+values are typed in from the worked examples of the algorithm specification
+or worked by hand, and none is produced by the model. The groups of checks
+are given in the table below.
+
+================================  ================================================================
+Group                             Checks
+================================  ================================================================
+Gaussian tail                     Q and its inverse at known points, means placed for a drift
+Plane encoding                    Planes of a cell in each of the eight bins with one, two and
+                                  three planes, and the reading of every level from them
+Counts                            Crafted frames with one, two and three planes, unused levels
+                                  zero, short and long frames, a full 152-column page
+Submit checks                     Every range condition, ascending offsets of the levels used
+                                  only, tag before range, full before tag, sticky bits
+Rounding                          Half up and saturation at both ends, invalid, parity and reset
+Engine                            Statuses without an estimate, head registers, pops of an empty
+                                  queue, a full completion queue, aborts with a spared job
+Tables                            All 16 ``LOG_TABLE`` entries and the ``Z_TABLE`` check entries
+Worked examples                   The three examples of the algorithm specification, with their
+                                  z values, fit terms, records and words
+Hand-worked pages                 Context sigma at two sigmas, a degenerate fit, clean and
+                                  one-sided pages, saturated estimates, status order, page count
+Update                            Every gain shift with positive and negative differences and
+                                  half-way ties, the step limit, the upper and lower limits
+Frame to lookup                   The hard example built as a 128-column frame, counted, retired
+                                  through the engine and looked up, and a short frame after it
+================================  ================================================================
+
+2. Page model and tracking measurement
+======================================
+
+2.1 Page model
+--------------
+
+``nyl_trk_page_model`` draws the stored bit of every cell, 1 with a chosen
+fraction (0.5 for random data), and its voltage in DAC steps from N(mu0, s^2)
+for bit 0 and from N(mu1, s^2) for bit 1, the lower level. It reads the page
+at the job's levels, level j at ``read_offset`` plus the offset of level j and
+level 3 at ``read_offset``, and returns the frame beats in the order of the
+interface specification, section 5.1. A cell below level 3 reads 1 in plane 0,
+a cell between levels 1 and 5 reads 1 in plane 1, and a cell between levels 0
+and 2 or between levels 4 and 6 reads 1 in plane 2. ``place`` gives mu0 and
+mu1 for a spread s, a drift and the raw error rate at the optimum, which lies
+at (mu0 + mu1) / 2 = drift. ``error_rate(t)`` is the expected raw error rate
+of a read at t with equal numbers of zeros and ones.
+
+2.2 Measurement
+---------------
+
+``make trk-measure`` (``dv/trk/measure/measure.mk``, built in
+``build/model/measure``, outside CI) runs the model alone with the page model
+and fails when any target is missed. Each page is submitted, counted,
+estimated and popped through ``nyl_trk_engine_model``, and read at the level
+that a lookup of its context returns. The conditions are given in the table
+below. The seeds are fixed, and the run takes about 35 s.
+
+======================================  ==================================================
+Condition                               Value
+======================================  ==================================================
+Context                                 sigma 16 DAC steps, gain shift 1, max_step 8 DAC
+                                        steps, limits -128 and 127, offset 0
+Page model sigma                        Uniform in 0.8 to 1.25 times the context sigma
+Drift of both distributions             Uniform in -1 to 1 page model sigma
+Raw error rate at the optimum           1e-3
+Page                                    128 columns (32,768 cells), random data
+Job                                     min_err 4, update set, soft levels at
+                                        (k - 3) x 0.4 x 16 DAC steps, rounded
+Contexts                                200 per tracking figure, 50 per skewed figure
+======================================  ==================================================
+
+The read level is the lookup result after the page count given, the level
+that the next page would be read at. It is within tolerance when it lies
+within 0.1 page model sigma of (mu0 + mu1) / 2. The error rate ratio is the
+mean over contexts of ``error_rate(read level) / error_rate((mu0 + mu1) / 2)``.
+Skewed pages start from a context whose offset is the optimum, rounded to a
+sixteenth of a DAC step, and must keep the read level within tolerance after
+every one of 12 pages in every context. They are run with one and with three
+planes.
+
+The figures, their targets and the results of the current sources are given
+in the table below.
+
+=======================================================  =======  ======  ======
+Figure                                                   Target   Result  Status
+=======================================================  =======  ======  ======
+Hard read, within tolerance after 12 pages               >= 95 %  99.0 %  Met
+Hard read, error rate ratio after 12 pages               <= 1.1   1.006   Met
+Three planes, within tolerance after 4 pages             >= 95 %  99.5 %  Met
+Three planes, error rate ratio after 4 pages             <= 1.1   1.011   Met
+All ones, one plane, within tolerance on every page      100 %    100 %   Met
+All zeros, one plane, within tolerance on every page     100 %    100 %   Met
+90 % ones, one plane, within tolerance on every page     100 %    6 %     Missed
+All ones, three planes, within tolerance on every page   100 %    100 %   Met
+All zeros, three planes, within tolerance on every page  100 %    100 %   Met
+90 % ones, three planes, within tolerance on every page  100 %    100 %   Met
+=======================================================  =======  ======  ======
+
+The miss of the 90 % ones hard read is a known issue of the algorithm. With
+n1 about 9 times n0, the 10 side at the optimum expects about 3.3 errors and
+often stays below min_err, while the 01 side expects about 29.5. The
+one-sided significance test then needs n0 x e01 / n1 >= min_err, which a page
+with e01 of 36 or more passes by chance, so about one hard page in nine is
+taken as one-sided and moves the offset by half a maximum step (0.25 context
+sigma). The worst read level seen is 0.29 page model sigma from the optimum.
+
+3. Testbench
+============
+
+The top-level testbench ``nyl_trk_tb`` instantiates ``nyl_trk_top`` as
+``u_dut`` with the checkers of ``rtl/nyl_trk_checkers.f`` bound, and drives it
+through the ports of the interface specification, section 2. Expected records,
+context words, lookup results, submit outcomes and sticky bits come from the
+reference model ``nyl_trk_model_pkg`` and its page model. No expected value is
+taken from the design. The testbench is written in plain SystemVerilog
+classes on virtual interfaces and is built with Verilator 5.052 with
+assertions on, and every run starts from random initial state
+(``+verilator+rand+reset+2``).
+
+The testbench is built in two configurations, given in the table below.
+
+=============  ==================================================================
+Configuration  Context table
+=============  ==================================================================
+``default``    Macro tiles (``NYL_ASAP7_MACROS``) with the models of ``dv/macros``
+``minimal``    Flop array of ``nyl_ram_1r1w``
+=============  ==================================================================
+
+3.1 Components
+--------------
+
+The components of the testbench are given in the table below.
+
+=====================  ==========================================================================
+Component              Function
+=====================  ==========================================================================
+APB master             Random idle cycles between transfers, or none within a burst.
+                       Checks that ``pready`` and ``pslverr`` are low in the setup and
+                       first access cycles and that every transfer has exactly one wait
+                       state, except across a reset. A transfer can be placed so that its
+                       first access cycle falls in a given cycle.
+Stream source          Sends the frames of the page model with random ``s_axis_tvalid``
+                       gaps, or with none, and can place a frame's first beat in a given
+                       cycle. Beats after the first carry a random ``s_axis_tid``.
+Lookup driver          Can request a lookup in every cycle with random context numbers from
+                       a chosen set, and holds a request until it is accepted.
+Lookup checker         Expects a response exactly 3 cycles after every accepted lookup and
+                       in no other cycle, and compares it with the model's rounding of the
+                       word that had landed by the end of the acceptance cycle. Checks
+                       ``lkp_ready`` against the users of the table read port.
+Firmware               Job staging and submit, completion pop, abort, context read and write
+                       commands with ``CTX_STATUS`` polling, interrupt enables.
+Scoreboard             Compares every completion record with the model, in order. At the
+                       end of every test, and after each case of the sweeps, it reads every
+                       context word through ``CTX_CMD`` and compares the word, the valid flag
+                       and the parity result with the model, and compares ``ERR_STATUS``.
+Port monitor           Stamps input beats, ``ABORT`` and ``CTX_CMD`` access cycles and checks
+                       the reset window and ``pslverr`` outside transfers.
+Watchdog               Fails a test with no input beat, record or context read for 50,000
+                       cycles, or still running after 4,000,000 cycles.
+Cover module           ``nyl_trk_tb_cover``, the cover points of section 4.2.
+=====================  ==========================================================================
+
+3.2 Observed internal signals
+-----------------------------
+
+Besides the ports, the testbench observes the signals given in the table
+below. They time the sweeps and decide between outcomes that the
+specification allows. They are never the source of an expected value.
+
+======================================================  =========================================
+Signal                                                  Use
+======================================================  =========================================
+``u_ctx.u_table`` write port (``wr_en``, ``wr_addr``,   Landing cycle and word of every context
+``wr_data``)                                            write, for lookups and held writes
+``est_regs_cpl_valid``, ``est_regs_cpl``                Push cycle of each record, for aborts and
+                                                        the requests that meet a push
+``est_ctx_wr_valid``, ``est_ctx_wr_ctx``                Context write cycle, for aborts
+``hist_regs_unknown``                                   Event cycle of ``UNKNOWN_FRAME``, for a
+                                                        clear that meets it
+``est_ctx_rd_valid``, ``ctx_est_rd_ready``,             Users of the table read port, for the
+``regs_ctx_cmd_valid``, ``regs_ctx_cmd``,               ``lkp_ready`` rule
+``ctx_regs_cmd_done``
+Unit signals of the microarchitecture specification,    Cover points only
+section 3
+======================================================  =========================================
+
+The lookup checker keeps a copy of the table taken at the table's write port.
+A lookup accepted in a cycle sees the writes of that cycle and of every
+cycle before, and no later write. The words of this copy are themselves
+checked against the model through the records and the context reads.
+
+Parity faults are injected through ``fault_flip`` of ``nyl_ram_1r1w`` at
+``u_dut.u_ctx.u_table``, between clock edges, in both configurations. The
+flipped bit is applied to the model's word too, because a context read
+returns the stored word.
+
+3.3 Sweeps
+----------
+
+In the abort and context write sweeps, seven records are left in the
+completion queue, so that the job under test takes the last entry and the
+jobs behind it wait. The frame of the job under test has no gaps, so its
+TLAST cycle is known from its first beat, and the ``ABORT`` or ``CTX_CMD``
+write is placed at a given offset from that cycle. A sweep runs from before
+the TLAST beat until the job's record has been pushed ahead of the request in
+three cases in a row.
+
+After an abort, the record of each job outstanding in the abort cycle
+decides between ``ABORTED`` and the job's own status, and the model follows
+the record. The testbench then checks that a job kept its own status exactly
+when its record was pushed, or its context write issued, no later than the
+abort cycle, and that the context agrees.
+
+After a context write, its landing cycle at the table's write port decides
+the order. A write that lands before the job's record push landed before the
+job's read, because a held context takes no APB write, and the record must
+then match the model run on the written word. A write that lands later was
+held, and the record must match the model run on the old word. The testbench
+also checks that a write issued no later than the TLAST beat was seen and
+that a write issued after the record push was not. The job behind on the
+same context must see the written word, and the final word must agree with
+the model.
+
+3.4 Readings of the specification
+---------------------------------
+
+Where the interface specification leaves a choice, the testbench takes the
+readings given in the table below.
+
+=================================  ==================================================================
+Question                           Reading
+=================================  ==================================================================
+Abort cycle                        The first access cycle of the ``ABORT`` write (interface
+                                   specification, sections 6.3 and 6.5), also where the
+                                   microarchitecture specification places ``regs_units_abort`` a
+                                   cycle later
+Writes after a lookup              A lookup sees no write that lands after its acceptance cycle
+Context read time                  ``CTX_STATUS.busy`` is clear in a read set up 4 cycles or more
+                                   after the access cycle of a read command
+``lkp_ready`` after reset          Low in the first cycle out of reset is accepted, because the
+                                   signal is driven from a flop. In every later cycle it is low
+                                   exactly when the estimator is granted the read port, or while
+                                   an APB read command is in progress
+Frame after an aborted offer       Not tested: a frame whose first beat comes after the abort cycle
+                                   while the aborted job is still offered
+=================================  ==================================================================
+
+3.5 Running
+-----------
+
+``make test-trk`` runs the model self-check, builds both configurations
+under ``build/trk`` and runs the list ``dv/trk/tests/trk.list`` with
+``dv/tools/run_tests.py``. A run passes on a clean exit whose last result
+line is ``TEST PASSED``. ``make sim-run-trk TEST=<name> SEED=<n>`` runs one
+test, and ``TRK_CFG=minimal`` selects the flop build. ``+COUNT=<n>`` scales
+the number of jobs or sweep cases of a test.
+
+4. Test plan
+============
+
+4.1 Tests
+---------
+
+The tests are given in the table below, with the design review case each
+covers where one applies.
+
+==================  ==================================================================  ======
+Test                Checks                                                              Case
+==================  ==================================================================  ======
+``smoke``           ``ID``, ``CAPABILITY``, jobs of each plane count, ``CPL_READY``
+                    interrupt
+``random_jobs``     320 jobs over 16 random contexts with random plane counts,          T2
+                    lengths, drift, spread, error rate, skew, gain, step and limits,
+                    ``update`` on and off, ``min_err`` 1 to 8, context writes between
+                    jobs, lookups, random stream gaps
+``back_to_back``    Frames of different contexts, plane counts and lengths with no gap  T1, T3
+                    between them
+``framing``         Wrong tag, short and long frames, each followed by good jobs,
+                    ``UNKNOWN_FRAME``
+``submit_refuse``   Each ``SUBMIT_RANGE`` case, ``SUBMIT_TAG``, ``SUBMIT_FULL`` with
+                    other faults present, bad accesses, sticky bits, ``ERROR``
+                    interrupt
+``pop_empty``       Pop of an empty queue, head registers reading zero
+``no_context``      Lookups and jobs after reset from random memory contents,           T5
+                    ``NO_CONTEXT``, context reads with ``invalid`` set
+``parity``          Data and parity bit flips: lookup error, ``PARITY_ERROR``,
+                    ``perr`` on read, repair by an APB write
+``lookup_updates``  Lookups in every cycle on the contexts that jobs and writes
+                    change, ``lkp_ready`` low no more than once per job and context
+                    read
+``reset``           Reset in mid-traffic, then a frame and a lookup from the first      T5
+                    cycle after ``rst_n`` rises and an APB read started there or in
+                    progress across the reset
+``abort_sweep``     Abort in every cycle around the estimator's job with a full         T6
+                    completion queue, with and without the next page waiting
+``abort_traffic``   Aborts at random points of random traffic, with the abort outcome
+                    of every job checked against its push and write cycles
+``abort_frame``     Abort in the cycle of a frame's first beat and later in the frame,  T7
+                    with no job behind, ``s_axis_tready`` high to TLAST
+``write_sweep``     APB context write in every cycle around the estimator's read and    T4
+                    write, for an updating job, a job with ``update`` clear, a context
+                    never written and a context with a parity error, with a second
+                    command that may meet ``CTX_BUSY``
+``one_column``      One-column frames back to back, cycles lost per frame against the   T8
+                    estimator's cycles per job
+``throughput``      Frames of 16 to 48 columns back to back, at most two cycles lost
+                    at each boundary
+``latency``         Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, lookups in
+                    every cycle
+``gain_sweep``      Updates at every gain shift with positive and negative              T9
+                    differences, steps clipped by ``max_step``
+``meet_sweep``      Submit with 8 jobs outstanding, submit of the oldest job's tag and
+                    pop of the record ahead, each in every cycle around the oldest
+                    job's record push, and an ``ERR_STATUS`` clear in the cycles
+                    around a new ``UNKNOWN_FRAME`` event
+==================  ==================================================================  ======
+
+Every test also checks every lookup response, the APB timing and the
+reset window, and ends with the comparison of every context word, the valid
+flags and ``ERR_STATUS``.
+
+4.2 Cover points
+----------------
+
+The cover points of ``nyl_trk_tb_cover`` are given in the table below. Each
+point is also counted, and the counts are printed on a ``COVER`` line at the
+end of every run.
+
+======================  =========================================================================
+Cover point             Event
+======================  =========================================================================
+``status_c``            A record pushed with each of the eight statuses
+``planes_c``            A page of each plane count handed to the estimator
+``abort_queued_c``      Abort while a job is offered and its frame has not started
+``abort_counting_c``    Abort while a frame is being counted
+``abort_waiting_c``     Abort while a page waits for the estimator
+``abort_estimating_c``  Abort while the estimator holds a context
+``held_write_c``        APB write command to the context the estimator holds
+``forwarded_read_c``    Table read and write of the same context in one cycle
+``lookup_stall_c``      Lookup request with ``lkp_ready`` low
+``apb_back_to_back_c``  APB setup in the cycle after a transfer completes
+``pop_push_c``          Pop whose first access cycle is the cycle of a record push
+``completion_full_c``   Page waiting while the completion queue has no room
+``wrong_tag_c``         Frame discarded for its tag
+``short_frame_c``       TLAST before the job's last beat
+``long_frame_c``        Job's last beat without TLAST
+======================  =========================================================================
+
+5. Formal proofs
+================
+
+Two units are proven with SymbiYosys at the engine's own sizes, which are
+already small: ``nyl_trk_regs`` with job and completion queues of 8 entries,
+and ``nyl_trk_ctx`` with the full table of 256 contexts. Each harness in
+``dv/trk/formal`` instantiates one unit with free inputs and constrains its
+neighbours only by the contract of the microarchitecture specification,
+section 3. It follows one tag or one context, chosen by a free input that is
+held for the whole trace, so every tag or context is covered. Reset may be
+asserted in any cycle after the first. ``formal-trk_ctx_data`` replaces the
+table with a stand-in that stores only the tracked context's word and
+returns a free word for every other context, with the read timing and parity
+of the flop array, so that the invariant can name the stored word. Yosys
+reads the harness with ``read_slang``, so the proof properties are immediate
+assertions (``p_*``), proven together with induction invariants (``h_*``).
+Every property is also a concurrent assertion of the unit's bound checker
+and runs in every simulation. ``make formal-trk`` runs every proof and cover
+run, and a run that fails, ends undecided or exceeds 600 s fails the target.
+
+The neighbour contracts of the two harnesses are given in the table below.
+
+===================  ===================================================================
+Harness              Contract
+===================  ===================================================================
+``nyl_trk_regs``     The APB4 master holds its request from setup to ``pready`` and
+                     starts no access without a setup phase. ``nyl_trk_hist`` takes only
+                     an offered job. The estimator reserves only with room and without
+                     a reservation, pushes only into its reservation while a taken job
+                     is outstanding, and its record carries the tag and context of the
+                     oldest taken job (``a_push_in_order`` in simulation).
+``nyl_trk_ctx``      The estimator reads once per job while it holds nothing, keeps a
+                     refused read and its context, holds the granted context from the
+                     cycle after the grant until its record push (a free input), and
+                     writes only the held context in its push cycle. APB commands come
+                     one at a time with their fields held until done. Lookups are
+                     free.
+===================  ===================================================================
+
+5.1 Proofs
+----------
+
+The proofs and cover runs are given in the table below. Runtimes are wall
+times of one ``make -j2 formal-trk`` run on a shared 8-core machine with a
+load average of about 30. The whole target took 96 s of wall time and 48 s
+of CPU time.
+
+==============================  ======================  ===================================  ======================  ====================
+Target                          Unit                    Property                             Engine and depth        Result
+==============================  ======================  ===================================  ======================  ====================
+``formal-trk_regs``             ``nyl_trk_regs``, one   Each submit completes once and in    smtbmc, yices,          Proven, 39 s
+                                tracked tag             order, records reach ``CPL_HEAD0``   k-induction, depth 4
+                                                        in order, records plus reservations
+                                                        stay within the queue
+``formal-trk_ctx``              ``nyl_trk_ctx``, one    No APB write lands on a held         smtbmc, yices,          Proven, 5 s
+                                tracked context         context, a waiting write lands       k-induction, depth 4
+                                                        before the grant, no command is
+                                                        lost, lookup wait and latency
+``formal-trk_ctx_data``         ``nyl_trk_ctx`` with    As ``formal-trk_ctx``, and every     smtbmc, yices,          Proven, 40 s
+                                the stand-in table,     read of the tracked context returns  k-induction, depth 5
+                                one tracked context     the last word written
+``formal-trk_regs_cover``       ``nyl_trk_regs``        Cover points of section 5.3          smtbmc, yices,          All reached, 52 s
+                                                                                             cover, depth 34
+``formal-trk_ctx_cover``        ``nyl_trk_ctx``         Cover points of section 5.3          smtbmc, yices,          All reached, 4 s
+                                                                                             cover, depth 12
+``formal-trk_ctx_data_cover``   ``nyl_trk_ctx`` with    Cover points of section 5.3          smtbmc, yices,          All reached, 3 s
+                                the stand-in table                                           cover, depth 12
+==============================  ======================  ===================================  ======================  ====================
+
+5.2 Properties
+--------------
+
+The properties and the checker assertions that carry them in simulation are
+given in the table below. The register checker follows the next job
+accepted instead of a fixed tag, and the context checker states the held
+write rules for every context at once.
+
+===========================  =================================  ==========================================================
+Property                     Checker assertion                  Rule
+===========================  =================================  ==========================================================
+``p_complete_in_order``      ``a_track_complete_in_order``      A push is the tracked job's exactly when every job
+                                                                submitted before it has been pushed
+``p_complete_once``          ``a_track_complete_once``          The tracked tag is pushed only while its job is outstanding
+``p_take_in_order``          ``a_track_take_in_order``          Offers are taken in submission order
+``p_take_once``              ``a_track_take_once``              The tracked job is taken once
+``p_take_offered``           ``a_track_take_offered``           A job not yet taken keeps the offer valid
+``p_record_at_head``         ``a_track_record_at_head``         The tracked record is at ``CPL_HEAD0`` once the records
+                                                                ahead of it are popped
+``p_records_counted``        ``a_track_records_counted``        The record count follows every push and pop, also when
+                                                                both fall in one cycle
+``p_reservations_bounded``   ``a_reservations_bounded``         Records plus reservations never exceed 8, with one
+                                                                reservation at most
+``p_room``                   ``a_room``                         ``regs_est_cpl_room`` is high exactly when records plus
+                                                                reservations are below 8
+``p_hold_no_land``           ``a_hold_no_land``                 No APB write lands on a context in the cycle of the
+                                                                estimator's grant for it or while the estimator holds it
+``p_waiting_write_first``    ``a_est_read_no_waiting_write``    The estimator is not granted a context while an APB write
+                                                                to it waits
+``p_waiting_write_lands``    ``a_waiting_write_lands``          An APB write waiting when the estimator requests its
+                                                                context lands in that cycle
+``p_land_writes``            ``a_land_writes``                  A landing APB write writes its word to its context
+``p_done_once``              ``a_done_once``                    ``ctx_regs_cmd_done`` comes only for an outstanding command
+``p_command_kept``           ``a_command_kept``                 An outstanding command waits until its done
+``p_write_waits_for_hold``   ``a_write_waits_for_hold``         An APB write waits only for an estimator write or a hold
+                                                                of its context
+``p_read_done_bound``        ``a_read_done_bound``              An APB read is done at most 2 cycles after its command
+``p_lookup_wait``            ``a_lookup_wait``                  The cycles a lookup waits never exceed the estimator and
+                                                                APB reads of the table in those cycles
+``p_lookup_latency``         ``a_lookup_latency``               ``lkp_rsp_valid`` is high exactly 3 cycles after every
+                                                                accepted lookup
+``p_lookup_word``            ``a_lookup_word``                  A lookup returns the rounded offset of the last word
+                                                                written, or an error when the context is not valid
+``p_est_word``               ``a_est_word``                     An estimator read returns the last word written and its
+                                                                valid flag
+``p_apb_word``               ``a_apb_word``                     An APB read command returns the last word written and its
+                                                                valid flag
+===========================  =================================  ==========================================================
+
+The lookup wait is counted from the second cycle out of reset, because
+``lkp_ready`` is low in the first. The counts
+saturate at 7, which keeps the bound sound for longer waits. With free
+estimator and APB traffic a lookup can wait without limit, so the bound is
+stated per read rather than as a number of cycles. The last word written
+includes a write in the cycle of the table read. The checker shadows every
+context and compares a word only when no parity error is reported, because
+the testbench flips stored bits through the fault hook.
+
+5.3 Cover points
+----------------
+
+The cover points are given in the table below with the step at which each
+was first reached.
+
+============================  ================================================================  ====
+Cover point                   Event                                                             Step
+============================  ================================================================  ====
+``c_record_popped``           Pop of the tracked record                                         11
+``c_complete_behind``         Push of the tracked job with another job outstanding              12
+``c_full_reserved``           Seven records in the completion queue and a reservation held      30
+``c_push_pop``                Push and pop in one cycle with seven records queued               32
+``c_write_first``             Grant of the tracked context after a waiting APB write landed     2
+``c_held_write_lands``        APB write issued during a hold of its context, landing after it   3
+``c_read_after_est``          APB read done 2 cycles after its command, behind an estimator     3
+                              read
+``c_lookup_stalled_twice``    Lookup accepted after waiting 2 cycles                            4
+``c_lookup_meets_write``      Lookup of the tracked context accepted as an APB write to it      2
+                              lands
+``c_lookup_word``             Lookup response of the tracked context without error              5
+============================  ================================================================  ====
