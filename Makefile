@@ -95,6 +95,17 @@ include syn/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
+# Read-threshold tracking engine: lint and elaboration, testbench, proofs and
+# the tracking measurement of its model
+include syn/trk.mk
+include dv/trk/trk.mk
+include dv/trk/formal/trk_formal.mk
+include dv/trk/measure/measure.mk
+
+lint: lint-trk
+elab: elab-trk
+formal: formal-trk
+
 # =============================================================================
 # Test command
 # =============================================================================
@@ -104,7 +115,7 @@ include dv/mutants/mutants.mk
 # Model self-check, unit tests of the hardest units and the top-level list.
 # Another makefile adds its own targets with TEST_TARGETS +=. The top-level
 # builds overlap the other tests, and their runs start after them.
-TEST_TARGETS += code-check test-model test-unit
+TEST_TARGETS += code-check test-model test-unit test-trk
 
 test: $$(TEST_TARGETS) sim-build
 	$(MAKE) test-top
