@@ -122,12 +122,13 @@ test-long: sim-build
 	$(SIM_RUN) --list $(ROOT)/dv/tests/long.list --log-dir $(TEST_DIR)/long \
 	  --timeout $(LONG_TIMEOUT)
 
-# One run, for example: make sim-run CFG=default TEST=abort SEED=3
+# One run, for example: make sim-run CFG=default TEST=abort SEED=3. Its
+# coverage data goes to sim-run.dat, apart from the data of the CI list.
 CFG  ?= default
 SEED ?= 1
 sim-run: $(SIM_DIR)/$(CFG)/Vnyl_tb
 	mkdir -p $(TEST_DIR)
 	cd $(ROOT) && $(SIM_DIR)/$(CFG)/Vnyl_tb +TEST=$(TEST) +SEED=$(SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +CASES=$(ROOT)/dv/tests/cases \
-	  +verilator+coverage+file+$(TEST_DIR)/$(CFG)_$(TEST)_$(SEED).dat \
+	  +verilator+coverage+file+$(TEST_DIR)/sim-run.dat \
 	  | tee $(TEST_DIR)/$(CFG)_$(TEST)_$(SEED).log
