@@ -90,8 +90,9 @@ other builds, so only their CPU times are given. One full-size elaboration
 took 140 s of CPU time and 3.0 GB at most, against 219 s and 3.8 GB with the
 `opt_clean` pass that used to precede the checks. A mutant of the reduced
 build took 24 s of CPU time to build from the cache, against 132 s for a
-full build. The whole of `.ci/run` has not been timed since these changes,
-on eight cores or on two.
+full build, and the whole of `make mutants` took 3,055 s of CPU time. The
+whole of `.ci/run` has not been timed since these changes, on eight cores or
+on two.
 
 | Target | What it runs |
 | --- | --- |
@@ -139,7 +140,7 @@ target that measured it.
 | RTL line and branch coverage over the CI tests, checkers excluded | 99.6 % of lines (543/545), 99.1 % of branches (900/908), 65 of 65 cover points | at least 90 % each | `make coverage` |
 | Test plan cover points hit | 65 of 65 | all | `make coverage` |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
-| Mutants killed | 28 killed, 2 waived (M18, M20) | all but at most two waived | `make mutants` |
+| Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
 
 The early-decision and frame-error figures come from the reference model. The
 RTL matches the model bit for bit, including the three write counters, in the
