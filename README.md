@@ -172,7 +172,7 @@ fails, or a weakness found in review, with its reason.
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
 | Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
-| Coverage and mutants not re-run on the code table clearing | `make coverage` and the whole of `make mutants` were not run after the code table clearing after reset, the copy A shift check and the four cover points added for them (`ct_clear_refused_c`, `ct_clear_last_cycle_c`, `ct_clear_first_free_c`, `copy_a_shift_c`), so the coverage and mutant figures above come from the sources before them. No line that a mutant row names was changed. The six rows of `nyl_jobq` (M05, M06, M15, M23, M30, M33) were run again on the new sources and are killed by `queues`. The nine rows of `nyl_sched` were not run again. Their unit tests build the scheduler with Z = 256, where the new shift check is constant. |
+| Coverage and mutants not re-run on the code table clearing | `make coverage` and the whole of `make mutants` were not run after the code table clearing after reset, the copy A shift check and the four cover points added for them (`ct_clear_refused_c`, `ct_clear_last_cycle_c`, `ct_clear_first_free_c`, `copy_a_shift_c`), so the coverage and mutant figures above come from the sources before them. No line that a mutant row names was changed. The six rows of `nyl_jobq` (M05, M06, M15, M23, M30, M33) were run again on the new sources and are killed by `queues`. The nine rows of `nyl_sched` (M03, M04, M08, M09, M16, M18, M21, M26, M31) were run again and are killed by their unit tests. |
 | Writes after a parity error while decoding | A layer visit whose read pass sees a parity error in the posterior, sign or magnitude memory, or in code table copy A, retires its slots but writes no posterior lane, sign word or magnitude record, and a slot whose Q FIFO word fails parity writes nothing, so no core memory is written with a value computed from a word that failed parity. The check bits and flip flag of the poisoned visit are still computed from the bad word and reported, but a pending parity error takes priority, so the job can only end PARITY_ERROR. After a Q FIFO error the other slots of that layer and its magnitude record are still written, so the memories of the failed job no longer agree with one another. The job sends no frame, and the bank is loaded afresh for the next codeword. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
