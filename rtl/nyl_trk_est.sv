@@ -145,64 +145,105 @@ module nyl_trk_est
 
   logic                                  side_start;
   logic                                  side_done;
+  logic                                  side_done_q;
   nyl_trk_est_sums_t                     sums;
+  logic                                  side_mul_valid;
+  nyl_trk_dac_t                          side_mul_t;
+  nyl_trk_z_t                            side_mul_z;
   logic                                  fit_start;
   logic                                  fit_started_q;
+  logic                                  fit_mul_free;
   logic                                  fit_done;
   logic                                  fit_degenerate;
   nyl_trk_est_t                          fit_estimate;
   logic                                  page_done_q;
   logic                                  page_done;
   logic                                  one_plane;
-  logic                                  fin_start;
+  logic                                  sigma_want;
+  logic                                  sigma_done_q;
+  logic                                  mul_valid;
+  logic signed       [        TrkXW-1:0] mul_a;
+  logic signed       [      TrkSigmaW:0] mul_b;
   logic signed       [        TrkXW-1:0] dz;
-  logic signed       [TrkSigmaProdW-1:0] sigma_product;
+  logic signed       [TrkSigmaProdW-1:0] product;
 
   assign side_start = take;
   assign one_plane  = (page_q.job.planes == 2'd1);
   assign fit_start  = side_done & ~one_plane & ~take;
 
   nyl_trk_est_side u_side (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .est_side_start(side_start),
-      .est_side_page (page_q),
-      .side_est_done (side_done),
-      .side_est_sums (sums)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .est_side_start    (side_start),
+      .est_side_page     (page_q),
+      .side_est_mul_valid(side_mul_valid),
+      .side_est_mul_t    (side_mul_t),
+      .side_est_mul_z    (side_mul_z),
+      .est_side_product  (TrkSumPW'(product)),
+      .side_est_done     (side_done),
+      .side_est_sums     (sums)
   );
+
+  // Context-sigma product, once the page's sums and context word are in and
+  // the fit has taken its last product. It is left in the multiplier for the
+  // final stages. A fit still running for an aborted page is stopped at the
+  // take, so that it cannot overwrite the product.
+  assign sigma_want = job_q & ~push_q & ~skip_q & ~sigma_done_q & ctx_done_q
+                    & (side_done_q | side_done)
+                    & (one_plane | (fit_started_q & fit_mul_free));
+  assign dz = TrkXW'(sums.z_a) - TrkXW'(sums.z_b);
+
+  always_comb begin
+    mul_valid = side_mul_valid | sigma_want;
+    if (side_mul_valid) begin
+      mul_a = TrkXW'(side_mul_z);
+      mul_b = (TrkSigmaW + 1)'(side_mul_t);
+    end else begin
+      mul_a = dz;
+      mul_b = $signed({1'b0, ctx_q.word.sigma});
+    end
+  end
 
   nyl_trk_est_fit u_fit (
       .clk               (clk),
       .rst_n             (rst_n),
       .est_fit_start     (fit_start),
+      .est_fit_cancel    (take),
       .est_fit_side10    (sums.side10),
       .est_fit_side01    (sums.side01),
-      .est_fit_mul_valid (fin_start),
-      .est_fit_mul_sigma (ctx_q.word.sigma),
-      .est_fit_mul_dz    (dz),
+      .est_fit_mul_valid (mul_valid),
+      .est_fit_mul_a     (mul_a),
+      .est_fit_mul_b     (mul_b),
+      .fit_est_mul_free  (fit_mul_free),
       .fit_est_done      (fit_done),
       .fit_est_degenerate(fit_degenerate),
       .fit_est_estimate  (fit_estimate),
-      .fit_est_product   (sigma_product)
+      .fit_est_product   (product)
   );
 
   assign page_done = page_done_q | (side_done & one_plane) | (fit_done & fit_started_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      side_done_q   <= 1'b0;
       fit_started_q <= 1'b0;
       page_done_q   <= 1'b0;
+      sigma_done_q  <= 1'b0;
     end else if (take) begin
+      side_done_q   <= 1'b0;
       fit_started_q <= 1'b0;
       page_done_q   <= 1'b0;
+      sigma_done_q  <= 1'b0;
     end else begin
+      side_done_q   <= side_done_q | side_done;
       fit_started_q <= fit_started_q | fit_start;
       page_done_q   <= page_done;
+      sigma_done_q  <= sigma_done_q | sigma_want;
     end
   end
 
   // ===========================================================================
-  // Final stages: case, estimate, step, new offset
+  // Final stages: estimate, step, new offset
   // ===========================================================================
 
   localparam int unsigned SigmaSumW = TrkSigmaProdW - 9 + 1;
@@ -211,10 +252,12 @@ module nyl_trk_est
   localparam int unsigned StepW = DiffW + 1;
   localparam int unsigned NewW = TrkOffsetW + 1;
 
-  logic [2:0] fin_q;
+  logic       fin_start;
+  logic [1:0] fin_q;
   logic       fin_done_q;
 
-  assign fin_start = job_q & ~push_q & page_done & ctx_done_q & ~(|fin_q) & ~fin_done_q & ~take;
+  assign fin_start = job_q & ~push_q & page_done & ctx_done_q & sigma_done_q & ~(|fin_q)
+                   & ~fin_done_q & ~take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,16 +267,17 @@ module nyl_trk_est
       fin_q      <= '0;
       fin_done_q <= 1'b0;
     end else begin
-      fin_q      <= {fin_q[1:0], fin_start};
+      fin_q      <= {fin_q[0], fin_start};
       fin_done_q <= fin_done_q | fin_start;
     end
   end
 
-  // Stage 0: case, with the context-sigma product in the fit's multiplier
+  // Case of the page
   logic         [TrkKW-1:0] k10;
   logic         [TrkKW-1:0] k01;
   logic                     both_kinds;
   logic                     fit_case;
+  case_e                    page_case;
   nyl_trk_dac_t             t_low;
   nyl_trk_dac_t             t_high;
 
@@ -241,7 +285,18 @@ module nyl_trk_est
   assign k01        = sums.side01.k;
   assign both_kinds = (k10 != '0) & (k01 != '0);
   assign fit_case   = both_kinds & ((k10 > TrkKW'(1)) | (k01 > TrkKW'(1))) & ~fit_degenerate;
-  assign dz         = TrkXW'(sums.z_a) - TrkXW'(sums.z_b);
+
+  always_comb begin
+    if (fit_case) begin
+      page_case = CaseFit;
+    end else if (both_kinds) begin
+      page_case = CaseSigma;
+    end else if ((k10 != '0 && sums.sig10) || (k01 != '0 && sums.sig01)) begin
+      page_case = CaseOneSided;
+    end else begin
+      page_case = CaseClean;
+    end
+  end
 
   always_comb begin
     case (page_q.job.planes)
@@ -269,56 +324,44 @@ module nyl_trk_est
     return TrkEstW'(value);
   endfunction
 
-  case_e                    case_q;
-  logic signed  [TrkDacW:0] t_sum_q;
-  nyl_trk_est_t             one_q;
-  logic signed  [BaseW-1:0] base_q;
+  // Stage 1: page estimate and status
+  logic signed     [    TrkDacW:0] t_sum;
+  logic signed     [SigmaSumW-1:0] sigma_est;
+  nyl_trk_est_t                    one_sided;
+  nyl_trk_est_t                    est_q;
+  nyl_trk_status_e                 status_q;
+  logic signed     [    BaseW-1:0] base_q;
 
-  always_ff @(posedge clk) begin
-    if (fin_start) begin
-      if (fit_case) begin
-        case_q <= CaseFit;
-      end else if (both_kinds) begin
-        case_q <= CaseSigma;
-      end else if ((k10 != '0 && sums.sig10) || (k01 != '0 && sums.sig01)) begin
-        case_q <= CaseOneSided;
-      end else begin
-        case_q <= CaseClean;
-      end
-      t_sum_q <= (TrkDacW + 1)'(sums.t_a) + (TrkDacW + 1)'(sums.t_b);
-      base_q  <= (BaseW'(page_q.job.read_offset) <<< TrkFracW) - BaseW'(ctx_q.word.offset);
-      if (k10 != '0) begin
-        one_q <= sat_est((SigmaSumW'(t_low) <<< 4) - SigmaSumW'({1'b0, ctx_q.word.max_step}));
-      end else begin
-        one_q <= sat_est((SigmaSumW'(t_high) <<< 4) + SigmaSumW'({1'b0, ctx_q.word.max_step}));
-      end
+  assign t_sum = (TrkDacW + 1)'(sums.t_a) + (TrkDacW + 1)'(sums.t_b);
+
+  assign sigma_est = (SigmaSumW'(t_sum) <<< 3) + SigmaSumW'((product + TrkSigmaProdW'(256)) >>> 9);
+
+  always_comb begin
+    if (k10 != '0) begin
+      one_sided = sat_est((SigmaSumW'(t_low) <<< 4) - SigmaSumW'({1'b0, ctx_q.word.max_step}));
+    end else begin
+      one_sided = sat_est((SigmaSumW'(t_high) <<< 4) + SigmaSumW'({1'b0, ctx_q.word.max_step}));
     end
   end
 
-  // Stage 1: page estimate and status
-  nyl_trk_est_t    est_q;
-  nyl_trk_status_e status_q;
-  logic signed [SigmaSumW-1:0] sigma_est;
-
-  assign sigma_est = (SigmaSumW'(t_sum_q) <<< 3) + SigmaSumW'((sigma_product + TrkSigmaProdW'(256)) >>> 9);
-
   always_ff @(posedge clk) begin
-    if (fin_q[0]) begin
-      case (case_q)
+    if (fin_start) begin
+      case (page_case)
         CaseFit:      est_q <= fit_estimate;
         CaseSigma:    est_q <= sat_est(sigma_est);
-        CaseOneSided: est_q <= one_q;
+        CaseOneSided: est_q <= one_sided;
         default:      est_q <= '0;
       endcase
+      base_q <= (BaseW'(page_q.job.read_offset) <<< TrkFracW) - BaseW'(ctx_q.word.offset);
       if (!ctx_q.valid) begin
         status_q <= TrkNoContext;
       end else if (ctx_q.perr) begin
         status_q <= TrkParityError;
-      end else if (case_q == CaseClean) begin
+      end else if (page_case == CaseClean) begin
         status_q <= TrkClean;
       end else if (!page_q.job.update) begin
         status_q <= TrkNoUpdate;
-      end else if (case_q == CaseOneSided) begin
+      end else if (page_case == CaseOneSided) begin
         status_q <= TrkOneSided;
       end else begin
         status_q <= TrkUpdated;
@@ -338,7 +381,7 @@ module nyl_trk_est
   assign max_step = StepW'({1'b0, ctx_q.word.max_step});
 
   always_ff @(posedge clk) begin
-    if (fin_q[1]) begin
+    if (fin_q[0]) begin
       if (shifted > max_step) begin
         step_q <= (TrkStepW + 1)'(max_step);
       end else if (shifted < -max_step) begin
@@ -371,14 +414,14 @@ module nyl_trk_est
   logic            wr_valid_q;
   logic            abort_push;
   nyl_trk_status_e status_push;
-  nyl_trk_cpl_t    cpl_d;
-  nyl_trk_cpl_t    cpl_q;
+  nyl_trk_status_e status_push_q;
+  nyl_trk_cpl_t    cpl;
   nyl_trk_offset_t new_q;
 
   assign writes = (status_q == TrkUpdated) | (status_q == TrkOneSided);
   assign abort_push = job_q & ~push_q & ~take & (abort_any | skip_q) & rd_quiet
                     & (rsv_done_q | reserve_q);
-  assign fin_push = fin_q[2] & job_q & ~push_q & ~take;
+  assign fin_push = fin_q[1] & job_q & ~push_q & ~take;
   assign push_d = fin_push | abort_push;
 
   always_comb begin
@@ -389,31 +432,36 @@ module nyl_trk_est
     end else begin
       status_push = status_q;
     end
-    cpl_d        = '0;
-    cpl_d.tag    = page_q.job.tag;
-    cpl_d.ctx    = page_q.job.ctx;
-    cpl_d.status = status_push;
-    case (status_push)
+  end
+
+  // The record is formed in the push cycle from state that holds through it,
+  // with only its status taken at the push decision
+  always_comb begin
+    cpl        = '0;
+    cpl.tag    = page_q.job.tag;
+    cpl.ctx    = page_q.job.ctx;
+    cpl.status = status_push_q;
+    case (status_push_q)
       TrkUpdated, TrkOneSided: begin
-        cpl_d.e10      = page_q.e10[TrkHardLevel];
-        cpl_d.e01      = page_q.e01[TrkHardLevel];
-        cpl_d.estimate = TrkOffsetW'(est_q);
-        cpl_d.offset   = new_offset;
+        cpl.e10      = page_q.e10[TrkHardLevel];
+        cpl.e01      = page_q.e01[TrkHardLevel];
+        cpl.estimate = TrkOffsetW'(est_q);
+        cpl.offset   = new_q;
       end
       TrkNoUpdate: begin
-        cpl_d.e10      = page_q.e10[TrkHardLevel];
-        cpl_d.e01      = page_q.e01[TrkHardLevel];
-        cpl_d.estimate = TrkOffsetW'(est_q);
-        cpl_d.offset   = ctx_q.word.offset;
+        cpl.e10      = page_q.e10[TrkHardLevel];
+        cpl.e01      = page_q.e01[TrkHardLevel];
+        cpl.estimate = TrkOffsetW'(est_q);
+        cpl.offset   = ctx_q.word.offset;
       end
       TrkClean: begin
-        cpl_d.e10    = page_q.e10[TrkHardLevel];
-        cpl_d.e01    = page_q.e01[TrkHardLevel];
-        cpl_d.offset = ctx_q.word.offset;
+        cpl.e10    = page_q.e10[TrkHardLevel];
+        cpl.e01    = page_q.e01[TrkHardLevel];
+        cpl.offset = ctx_q.word.offset;
       end
       TrkNoContext, TrkParityError: begin
-        cpl_d.e10 = page_q.e10[TrkHardLevel];
-        cpl_d.e01 = page_q.e01[TrkHardLevel];
+        cpl.e10 = page_q.e10[TrkHardLevel];
+        cpl.e01 = page_q.e01[TrkHardLevel];
       end
       default: ;
     endcase
@@ -431,9 +479,9 @@ module nyl_trk_est
 
   always_ff @(posedge clk) begin
     if (push_d) begin
-      cpl_q <= cpl_d;
+      status_push_q <= status_push;
     end
-    if (fin_q[2]) begin
+    if (fin_q[1]) begin
       new_q <= new_offset;
     end
   end
@@ -455,7 +503,7 @@ module nyl_trk_est
   assign est_hist_page_ready  = ready_q;
   assign est_regs_cpl_reserve = reserve_q;
   assign est_regs_cpl_valid   = push_q;
-  assign est_regs_cpl         = cpl_q;
+  assign est_regs_cpl         = cpl;
   assign est_ctx_rd_valid     = rd_valid_q;
   assign est_ctx_rd_ctx       = page_q.job.ctx;
   assign est_ctx_wr_valid     = wr_valid_q;

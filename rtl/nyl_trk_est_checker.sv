@@ -7,32 +7,40 @@
 
 module nyl_trk_est_checker
   import nyl_trk_pkg::*;
+  import nyl_trk_est_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
+    input logic                             clk,
+    input logic                             rst_n,
     // Unit ports
-    input logic                          hist_est_page_valid,
-    input logic                          hist_est_page_aborted,
-    input logic                          hist_est_page_input_error,
-    input logic                          est_hist_page_ready,
-    input logic                          regs_units_abort,
-    input logic                          regs_est_cpl_room,
-    input logic                          est_regs_cpl_reserve,
-    input logic                          est_regs_cpl_valid,
-    input nyl_trk_cpl_t                  est_regs_cpl,
-    input logic                          est_ctx_rd_valid,
-    input logic         [   TrkCtxW-1:0] est_ctx_rd_ctx,
-    input logic                          ctx_est_rd_ready,
-    input logic                          ctx_est_rsp_valid,
-    input logic                          est_ctx_wr_valid,
-    input logic         [   TrkCtxW-1:0] est_ctx_wr_ctx,
-    input logic                          est_ctx_hold,
-    input logic         [   TrkCtxW-1:0] est_ctx_hold_ctx,
+    input logic                             hist_est_page_valid,
+    input logic                             hist_est_page_aborted,
+    input logic                             hist_est_page_input_error,
+    input logic                             est_hist_page_ready,
+    input logic                             regs_units_abort,
+    input logic                             regs_est_cpl_room,
+    input logic                             est_regs_cpl_reserve,
+    input logic                             est_regs_cpl_valid,
+    input nyl_trk_cpl_t                     est_regs_cpl,
+    input logic                             est_ctx_rd_valid,
+    input logic         [      TrkCtxW-1:0] est_ctx_rd_ctx,
+    input logic                             ctx_est_rd_ready,
+    input logic                             ctx_est_rsp_valid,
+    input logic                             est_ctx_wr_valid,
+    input logic         [      TrkCtxW-1:0] est_ctx_wr_ctx,
+    input logic                             est_ctx_hold,
+    input logic         [      TrkCtxW-1:0] est_ctx_hold_ctx,
     // Job state
-    input logic                          rsv_want,
-    input logic         [   TrkTagW-1:0] job_tag,
-    input logic         [   TrkCtxW-1:0] job_ctx,
-    input logic         [TrkPlanesW-1:0] job_planes
+    input logic                             rsv_want,
+    input logic                             mul_valid,
+    input logic                             fit_start,
+    input logic                             fit_started_q,
+    input logic                             fit_mul_free,
+    input logic                             sigma_done_q,
+    input logic                             fin_done_q,
+    input logic signed  [TrkSigmaProdW-1:0] product,
+    input logic         [      TrkTagW-1:0] job_tag,
+    input logic         [      TrkCtxW-1:0] job_ctx,
+    input logic         [   TrkPlanesW-1:0] job_planes
 );
 
   // Cycles from take to push, waits for room and for the grant not counted
@@ -141,6 +149,21 @@ module nyl_trk_est_checker
   assert property (@(posedge clk) disable iff (!rst_n) est_regs_cpl_valid |-> cycles_q <= limit);
 
   // ===========================================================================
+  // Shared multiplier
+  // ===========================================================================
+
+  a_product_in_free_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mul_valid && (fit_start || fit_started_q) |-> fit_mul_free);
+
+  a_sigma_product_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sigma_done_q && !$rose(
+      sigma_done_q
+  ) && !fin_done_q |-> $stable(
+      product
+  ));
+
+  // ===========================================================================
   // Context read, hold and write
   // ===========================================================================
 
@@ -210,6 +233,13 @@ bind nyl_trk_est nyl_trk_est_checker u_checker (
     .est_ctx_hold             (est_ctx_hold),
     .est_ctx_hold_ctx         (est_ctx_hold_ctx),
     .rsv_want                 (rsv_want),
+    .mul_valid                (mul_valid),
+    .fit_start                (fit_start),
+    .fit_started_q            (fit_started_q),
+    .fit_mul_free             (fit_mul_free),
+    .sigma_done_q             (sigma_done_q),
+    .fin_done_q               (fin_done_q),
+    .product                  (product),
     .job_tag                  (page_q.job.tag),
     .job_ctx                  (page_q.job.ctx),
     .job_planes               (page_q.job.planes)

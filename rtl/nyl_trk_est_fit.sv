@@ -10,11 +10,13 @@ module nyl_trk_est_fit
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  est_fit_start,
+    input  logic                                  est_fit_cancel,
     input  nyl_trk_est_kind_t                     est_fit_side10,
     input  nyl_trk_est_kind_t                     est_fit_side01,
     input  logic                                  est_fit_mul_valid,
-    input  logic              [    TrkSigmaW-1:0] est_fit_mul_sigma,
-    input  logic signed       [        TrkXW-1:0] est_fit_mul_dz,
+    input  logic signed       [        TrkXW-1:0] est_fit_mul_a,
+    input  logic signed       [      TrkSigmaW:0] est_fit_mul_b,
+    output logic                                  fit_est_mul_free,
     output logic                                  fit_est_done,
     output logic                                  fit_est_degenerate,
     output nyl_trk_est_t                          fit_est_estimate,
@@ -60,6 +62,8 @@ module nyl_trk_est_fit
     end else if (est_fit_start) begin
       busy_q <= 1'b1;
       step_q <= StepW'(1);
+    end else if (est_fit_cancel) begin
+      busy_q <= 1'b0;
     end else if (busy_q) begin
       busy_q <= (step_q != StepDivide);
       step_q <= step_q + StepW'(1);
@@ -67,8 +71,10 @@ module nyl_trk_est_fit
   end
 
   logic active;
+  logic mul_step;
 
-  assign active = est_fit_start | busy_q;
+  assign active   = est_fit_start | busy_q;
+  assign mul_step = est_fit_start | (busy_q & (step_q <= StepZdHi));
 
   // ===========================================================================
   // Products with the counts of used sides, two per step
@@ -247,20 +253,23 @@ module nyl_trk_est_fit
       end
       default: ;
     endcase
-    // A fit left running by an aborted page gives way to the next page's product
     if (est_fit_mul_valid) begin
-      mul_a = MulAW'(est_fit_mul_dz);
-      mul_b = MulBW'($signed({1'b0, est_fit_mul_sigma}));
+      mul_a = MulAW'(est_fit_mul_a);
+      mul_b = MulBW'(est_fit_mul_b);
     end
   end
 
+  // The product stays after the last step of the fit, so the estimator can
+  // leave its own product in it
   always_ff @(posedge clk) begin
-    if (active || est_fit_mul_valid) begin
+    if (mul_step || est_fit_mul_valid) begin
       prod_q <= ProdW'(mul_a) * ProdW'(mul_b);
     end
   end
 
-  assign fit_est_product = TrkSigmaProdW'(prod_q);
+  assign fit_est_mul_free = ~mul_step;
+
+  assign fit_est_product  = TrkSigmaProdW'(prod_q);
 
   // ===========================================================================
   // Degenerate slope

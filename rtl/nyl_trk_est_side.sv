@@ -8,15 +8,19 @@ module nyl_trk_est_side
   import nyl_trk_tables::*;
   import nyl_trk_est_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              est_side_start,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             est_side_start,
     // The page flags are handled by the estimator's control
     /* verilator lint_off UNUSEDSIGNAL */
-    input  nyl_trk_page_t     est_side_page,
+    input  nyl_trk_page_t                    est_side_page,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic              side_est_done,
-    output nyl_trk_est_sums_t side_est_sums
+    output logic                             side_est_mul_valid,
+    output nyl_trk_dac_t                     side_est_mul_t,
+    output nyl_trk_z_t                       side_est_mul_z,
+    input  logic signed       [TrkSumPW-1:0] est_side_product,
+    output logic                             side_est_done,
+    output nyl_trk_est_sums_t                side_est_sums
 );
 
   // ===========================================================================
@@ -222,59 +226,94 @@ module nyl_trk_est_side
   end
 
   // ===========================================================================
-  // Stage 2: products and sums over the used sides
+  // Stage 2: product of t and z in the fit's multiplier
   // ===========================================================================
 
-  localparam int unsigned TzW = TrkDacW + TrkZW;
+  logic         valid_s3_q;
+  logic         last_s3_q;
+  logic         kind_s3_q;
+  logic         used_s3_q;
+  logic         sig_s3_q;
+  nyl_trk_dac_t t_s3_q;
+  nyl_trk_z_t   z_s3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3_q <= 1'b0;
+      last_s3_q  <= 1'b0;
+    end else begin
+      valid_s3_q <= valid_s2_q & ~est_side_start;
+      last_s3_q  <= last_s2_q & ~est_side_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2_q) begin
+      kind_s3_q <= kind_s2_q;
+      used_s3_q <= used_s2_q;
+      sig_s3_q  <= sig_s2_q;
+      t_s3_q    <= t_s2_q;
+      z_s3_q    <= z_s2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: sums over the used sides
+  // ===========================================================================
+
   localparam int unsigned TtW = 2 * TrkDacW;
 
-  logic signed [TzW-1:0] tz_s2;
-  logic signed [TtW-1:0] tt_s2;
+  logic [TrkDacW-1:0] t_magnitude_s3;
+  logic [    TtW-1:0] tt_s3;
 
-  assign tz_s2 = TzW'(t_s2_q) * TzW'(z_s2_q);
-  assign tt_s2 = TtW'(t_s2_q) * TtW'(t_s2_q);
+  // The square is taken of the magnitude, which needs a smaller multiplier
+  assign t_magnitude_s3 = t_s3_q[TrkDacW-1] ? TrkDacW'(-t_s3_q) : TrkDacW'(t_s3_q);
+  assign tt_s3          = TtW'(t_magnitude_s3) * TtW'(t_magnitude_s3);
 
   nyl_trk_est_sums_t sums_q;
   nyl_trk_est_kind_t kind_sums;
   nyl_trk_est_kind_t kind_next;
   logic              done_q;
 
-  assign kind_sums   = kind_s2_q ? sums_q.side01 : sums_q.side10;
+  assign kind_sums   = kind_s3_q ? sums_q.side01 : sums_q.side10;
   assign kind_next.k = kind_sums.k + TrkKW'(1);
-  assign kind_next.t = kind_sums.t + TrkSumTW'(t_s2_q);
-  assign kind_next.z = kind_sums.z + TrkSumZW'(z_s2_q);
-  assign kind_next.q = kind_sums.q + TrkSumQW'(unsigned'(tt_s2));
-  assign kind_next.p = kind_sums.p + TrkSumPW'(tz_s2);
+  assign kind_next.t = kind_sums.t + TrkSumTW'(t_s3_q);
+  assign kind_next.z = kind_sums.z + TrkSumZW'(z_s3_q);
+  assign kind_next.q = kind_sums.q + TrkSumQW'(tt_s3);
+  assign kind_next.p = kind_sums.p + TrkSumPW'(est_side_product);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= valid_s2_q & last_s2_q & ~est_side_start;
+      done_q <= valid_s3_q & last_s3_q & ~est_side_start;
     end
   end
 
   always_ff @(posedge clk) begin
     if (est_side_start) begin
       sums_q <= '0;
-    end else if (valid_s2_q && used_s2_q) begin
-      if (!kind_s2_q) begin
+    end else if (valid_s3_q && used_s3_q) begin
+      if (!kind_s3_q) begin
         sums_q.side10 <= kind_next;
-        sums_q.sig10  <= sums_q.sig10 | sig_s2_q;
+        sums_q.sig10  <= sums_q.sig10 | sig_s3_q;
         if (sums_q.side10.k == '0) begin
-          sums_q.t_a <= t_s2_q;
-          sums_q.z_a <= z_s2_q;
+          sums_q.t_a <= t_s3_q;
+          sums_q.z_a <= z_s3_q;
         end
       end else begin
         sums_q.side01 <= kind_next;
-        sums_q.sig01  <= sums_q.sig01 | sig_s2_q;
-        sums_q.t_b    <= t_s2_q;
-        sums_q.z_b    <= z_s2_q;
+        sums_q.sig01  <= sums_q.sig01 | sig_s3_q;
+        sums_q.t_b    <= t_s3_q;
+        sums_q.z_b    <= z_s3_q;
       end
     end
   end
 
-  assign side_est_done = done_q;
-  assign side_est_sums = sums_q;
+  assign side_est_mul_valid = valid_s2_q;
+  assign side_est_mul_t     = t_s2_q;
+  assign side_est_mul_z     = z_s2_q;
+  assign side_est_done      = done_q;
+  assign side_est_sums      = sums_q;
 
 endmodule
