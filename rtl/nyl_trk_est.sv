@@ -176,6 +176,7 @@ module nyl_trk_est
       .rst_n             (rst_n),
       .est_side_start    (side_start),
       .est_side_page     (page_q),
+      .est_side_take_page(hist_est_page),
       .side_est_mul_valid(side_mul_valid),
       .side_est_mul_t    (side_mul_t),
       .side_est_mul_z    (side_mul_z),

@@ -24,7 +24,7 @@ module nyl_trk_est_fit
 );
 
   localparam int unsigned MulAW = TrkZsumW;
-  localparam int unsigned MulBW = 16;
+  localparam int unsigned MulBW = 15;
   localparam int unsigned ProdW = MulAW + MulBW;
   localparam int unsigned DenLoW = 12;
   localparam int unsigned AccW = TrkDividendW - 1;

@@ -14,6 +14,7 @@ module nyl_trk_est_side
     // The page flags are handled by the estimator's control
     /* verilator lint_off UNUSEDSIGNAL */
     input  nyl_trk_page_t                    est_side_page,
+    input  nyl_trk_page_t                    est_side_take_page,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                             side_est_mul_valid,
     output nyl_trk_dac_t                     side_est_mul_t,
@@ -31,7 +32,6 @@ module nyl_trk_est_side
   logic [TrkLevelW-1:0] issue_idx_q;
   logic                 issue_kind_q;
   logic [TrkLevelW-1:0] issue_last;
-  logic                 issue_first_q;
   logic [TrkLevelW-1:0] issue_level;
   logic                 issue_end;
 
@@ -56,35 +56,35 @@ module nyl_trk_est_side
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_q       <= 1'b0;
-      issue_idx_q   <= '0;
-      issue_kind_q  <= 1'b0;
-      issue_first_q <= 1'b0;
+      issue_q      <= 1'b0;
+      issue_idx_q  <= '0;
+      issue_kind_q <= 1'b0;
     end else if (est_side_start) begin
-      issue_q       <= 1'b1;
-      issue_idx_q   <= '0;
-      issue_kind_q  <= 1'b0;
-      issue_first_q <= 1'b1;
+      issue_q      <= 1'b1;
+      issue_idx_q  <= '0;
+      issue_kind_q <= 1'b0;
     end else if (issue_q) begin
-      issue_q       <= ~issue_end;
-      issue_idx_q   <= issue_idx_q + TrkLevelW'(issue_kind_q);
-      issue_kind_q  <= ~issue_kind_q;
-      issue_first_q <= 1'b0;
+      issue_q      <= ~issue_end;
+      issue_idx_q  <= issue_idx_q + TrkLevelW'(issue_kind_q);
+      issue_kind_q <= ~issue_kind_q;
     end
   end
 
   // ===========================================================================
-  // Stage 0: log of the side's count and logs of the page counts
+  // Stage 0: log of the side's count, and logs of the page counts at the take
   // ===========================================================================
 
   nyl_trk_count_t               e_s0;
+  nyl_trk_count_t               log_in_s0;
   nyl_trk_dac_t                 t_s0;
-  logic           [TrkLogW-1:0] log_e_s0;
-  logic           [TrkLogW-1:0] log_n0_s0;
+  logic           [TrkLogW-1:0] log_s0;
   logic           [TrkLogW-1:0] log_n1_s0;
   logic           [TrkLogW-1:0] log_min_s0;
 
   assign e_s0 = issue_kind_q ? est_side_page.e01[issue_level] : est_side_page.e10[issue_level];
+
+  // The take cycle issues no side, so the side's log unit takes n0 then
+  assign log_in_s0 = est_side_start ? est_side_take_page.n0 : e_s0;
 
   always_comb begin
     if (issue_level == TrkLevelW'(TrkHardLevel)) begin
@@ -97,22 +97,17 @@ module nyl_trk_est_side
   end
 
   nyl_trk_est_log u_log_e (
-      .count     (e_s0),
-      .log2_count(log_e_s0)
-  );
-
-  nyl_trk_est_log u_log_n0 (
-      .count     (est_side_page.n0),
-      .log2_count(log_n0_s0)
+      .count     (log_in_s0),
+      .log2_count(log_s0)
   );
 
   nyl_trk_est_log u_log_n1 (
-      .count     (est_side_page.n1),
+      .count     (est_side_take_page.n1),
       .log2_count(log_n1_s0)
   );
 
   nyl_trk_est_log u_log_min (
-      .count     (TrkCountW'(est_side_page.job.min_err)),
+      .count     (TrkCountW'(est_side_take_page.job.min_err)),
       .log2_count(log_min_s0)
   );
 
@@ -143,14 +138,14 @@ module nyl_trk_est_side
       kind_s1_q  <= issue_kind_q;
       used_s1_q  <= (e_s0 >= TrkCountW'(est_side_page.job.min_err));
       t_s1_q     <= t_s0;
-      log_e_s1_q <= log_e_s0;
+      log_e_s1_q <= log_s0;
     end
-    if (issue_first_q) begin
-      log_n0_q  <= log_n0_s0;
+    if (est_side_start) begin
+      log_n0_q  <= log_s0;
       log_n1_q  <= log_n1_s0;
       log_min_q <= log_min_s0;
-      n0_zero_q <= (est_side_page.n0 == '0);
-      n1_zero_q <= (est_side_page.n1 == '0);
+      n0_zero_q <= (est_side_take_page.n0 == '0);
+      n1_zero_q <= (est_side_take_page.n1 == '0);
     end
   end
 
