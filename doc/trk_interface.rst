@@ -422,8 +422,10 @@ is high and ``lkp_rsp_offset`` is zero.
 The lookup shares the table's read port with the estimator and APB context
 reads, which take it first. ``lkp_ready`` is low in a cycle in which the
 estimator or an APB read command takes the read port, and high in every other
-cycle out of reset. A lookup therefore waits at most one cycle per estimator
-job and one per APB read command. A lookup sees every context write that has
+cycle from the second cycle out of reset. It is driven from a flop in that
+first cycle, so that the synchronized reset, which fans out to every flop of
+the engine, does not reach an output port. A lookup therefore waits at most
+one cycle per estimator job and one per APB read command. A lookup sees every context write that has
 landed before the cycle in which it is accepted, and a lookup accepted in the
 cycle a write lands sees that write too.
 

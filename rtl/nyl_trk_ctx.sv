@@ -41,6 +41,20 @@ module nyl_trk_ctx
   localparam logic signed [StepW-1:0] DacMin = -StepW'(1 << (TrkDacW - 1));
 
   // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Register command
   // ===========================================================================
 
@@ -74,7 +88,6 @@ module nyl_trk_ctx
 
   logic est_blocked;
   logic est_rd_grant;
-  logic lkp_open;
   logic lkp_take;
   logic rd_request;
 
@@ -85,12 +98,8 @@ module nyl_trk_ctx
 
   assign apb_rd_take = cmd_pending & ~regs_ctx_cmd.write & ~est_rd_grant;
 
-  // lkp_ready must rise in the first cycle out of reset, before any flop has
-  // left its reset value, so it takes the synchronized reset itself. A take
-  // in reset changes no state.
-  assign lkp_open = ~est_rd_grant & ~apb_rd_take;
-  assign lkp_ready = rst_n & lkp_open;
-  assign lkp_take = lkp_valid & lkp_open;
+  assign lkp_ready = ready_q & ~est_rd_grant & ~apb_rd_take;
+  assign lkp_take = lkp_valid & lkp_ready;
 
   assign rd_request = est_rd_grant | apb_rd_take | lkp_take;
 

@@ -24,6 +24,7 @@ module nyl_trk_ctx_checker
     input nyl_trk_dac_t                       lkp_rsp_offset,
     input logic                               lkp_rsp_error,
     // Arbitration and table ports
+    input logic                               ready_q,
     input logic                               cmd_wait_q,
     input logic                               apb_wr_wait,
     input logic                               apb_wr_land,
@@ -97,10 +98,9 @@ module nyl_trk_ctx_checker
   // The history of $past starts at zero, which skips the first cycle.
   /* verilator lint_off SYNCASYNCNET */  // reset sampled by this check only
   a_reset_outputs :
-  assert property (@(posedge clk) rst_n || !$past(
-      !rst_n
-  ) || (!lkp_ready && !lkp_rsp_valid && !ctx_est_rsp_valid && !ctx_regs_cmd_done && valid_q == '0 &&
-        !cmd_wait_q));
+  assert property (@(posedge clk) rst_n || !$past(!rst_n) ||
+                   (!lkp_ready && !lkp_rsp_valid && !ctx_est_rsp_valid && !ctx_regs_cmd_done &&
+                    valid_q == '0 && !cmd_wait_q));
   /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================
@@ -157,7 +157,7 @@ module nyl_trk_ctx_checker
   // keeps a lookup waiting for one cycle at most
   a_lkp_ready_only_for_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lkp_ready == (rst_n && !est_rd_grant && !apb_rd_take));
+                   lkp_ready == (ready_q && !est_rd_grant && !apb_rd_take));
 
   a_est_read_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(est_rd_grant && est_grant_q[0]));
@@ -208,7 +208,7 @@ module nyl_trk_ctx_checker
   logic [WaitCountW-1:0] formal_stall_count_q;
   logic [WaitCountW-1:0] formal_read_count_q;
 
-  assign formal_lkp_stall  = nyl_trk_ctx.lkp_valid & ~lkp_ready;
+  assign formal_lkp_stall  = nyl_trk_ctx.lkp_valid & ~lkp_ready & ready_q;
   assign formal_port_reads = 2'(est_rd_grant) + 2'(apb_rd_take);
 
   always_comb begin
@@ -391,6 +391,7 @@ bind nyl_trk_ctx nyl_trk_ctx_checker u_checker (
     .lkp_rsp_valid     (lkp_rsp_valid),
     .lkp_rsp_offset    (lkp_rsp_offset),
     .lkp_rsp_error     (lkp_rsp_error),
+    .ready_q           (ready_q),
     .cmd_wait_q        (cmd_wait_q),
     .apb_wr_wait       (apb_wr_wait),
     .apb_wr_land       (apb_wr_land),
