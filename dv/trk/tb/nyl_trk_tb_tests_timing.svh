@@ -4,7 +4,7 @@
 // =============================================================================
 
 // Estimator cycles per job by plane count, from the algorithm specification
-localparam int EstCycles[4] = '{0, 12, 36, 40};
+localparam int EstCycles[4] = '{0, 12, 36, 43};
 localparam int MaxBoundaryLoss = 2;
 localparam int MaxRecordLatency = 100;
 
