@@ -21,7 +21,7 @@ Unit              Owns                                            Talks to
                   queue (8), abort, interrupt, context command    unknown frames), ``nyl_trk_est``
                   registers                                       (reserve, record, abort),
                                                                   ``nyl_trk_ctx`` (context commands)
-``nyl_trk_hist``  Frame matching, column assembly, per-level      ``s_axis``, ``nyl_trk_regs``,
+``nyl_trk_hist``  Frame matching, plane registers, per-level      ``s_axis``, ``nyl_trk_regs``,
                   counts, the waiting page                        ``nyl_trk_est`` (page)
 ``nyl_trk_est``   Page estimate, context update, completion       ``nyl_trk_hist``, ``nyl_trk_ctx``,
                   record                                          ``nyl_trk_regs``
@@ -156,3 +156,43 @@ cycle after its table read, with ``ctx_regs_rsp`` taken from the table output
 in that cycle, so ``CTX_RDATA0`` and ``CTX_RDATA1`` hold the context 3 cycles
 after the access cycle of the ``CTX_CMD`` write, or 4 when the estimator takes
 the read port first.
+
+4. Input unit
+=============
+
+``nyl_trk_hist`` counts each plane in the cycle its beat is taken and keeps
+no copy of a whole column. The decoded beat and planes 0 and 1 of the
+current column are held in three 256-bit registers, each loaded on its own
+beat, and a fourth register takes the input data in every cycle. Four
+256-lane popcounts work as two pairs. For a level j, one popcount of a pair
+counts the cells decoded 0 that read below the level (e10[j]) and the other
+the cells decoded 1 that read at or above it (e01[j]), both from one mask of
+the cells that read below the level. The levels are counted in the cycles
+given in the table below.
+
+=====================  =====================  =====================
+Cycle                  Pair A                 Pair B
+=====================  =====================  =====================
+Plane 0 beat           n1 (empty mask)        Level 3
+Plane 1 beat           Level 1                Level 5
+Plane 2 beat           Level 0                Level 6
+Cycle after plane 2    Level 2                Level 4
+=====================  =====================  =====================
+
+The decoded beat issues no count, so the cycle after plane 2 falls on the
+decoded beat of the next column or on a cycle without a beat. One beat is
+therefore taken per cycle for every plane count. Levels that a job does not
+use are never issued, and n0 is added as 256 minus the n1 count of each
+column.
+
+A popcount sums groups of 32 lanes in its first stage and the eight groups
+in its second, and its result is added in the next cycle. Every count has a
+16-bit register, and each popcount has one adder shared by the counts of its
+four cycles. A job's page is closed 3 cycles after the end of the job, when
+its last count has landed. Because ``s_axis_tready`` is low for two cycles
+after each job, the next job's first count is issued at least 4 cycles after
+the end and lands after the close.
+
+The counts of a page cover every plane taken, including those of an
+incomplete last column. Such a page ends INPUT_ERROR or ABORTED, and its
+completion record carries no counts.

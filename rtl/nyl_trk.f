@@ -6,9 +6,9 @@ nyl_trk_pkg.sv
 nyl_rst_sync.sv
 nyl_ram_parity.sv
 nyl_ram_1r1w.sv
-nyl_popcount.sv
 nyl_trk_tables.sv
 nyl_trk_regs.sv
+nyl_trk_hist_pop.sv
 nyl_trk_hist_count.sv
 nyl_trk_hist.sv
 nyl_trk_est_pkg.sv

@@ -26,12 +26,12 @@ module nyl_trk_hist
     input  logic                          est_hist_page_ready
 );
 
-  // Cycles from the end of a job to the last add of its counts: the last
-  // column's four phases and the three popcount stages
-  localparam int unsigned DrainCycles = 7;
+  // Cycles from the end of a job to the last add of its counts: the tail
+  // cycle after plane 2 and the two popcount stages
+  localparam int unsigned DrainCycles = 3;
 
-  // Cycles of TREADY low after the end of a job, so that the next job's first
-  // count lands after the last count of this one
+  // Cycles of TREADY low after the end of a job, as given for the input
+  // timing
   localparam int unsigned GapCycles = 2;
   localparam int unsigned GapW = $clog2(GapCycles + 1);
 
@@ -207,7 +207,6 @@ module nyl_trk_hist
 
   logic                            count_beat_valid;
   logic           [TrkPlanesW-1:0] count_beat_index;
-  logic           [TrkPlanesW-1:0] count_planes;
   logic                            close;
   nyl_trk_count_t                  count_n0;
   nyl_trk_count_t                  count_n1;
@@ -217,15 +216,16 @@ module nyl_trk_hist
   // Beats of a job that ends aborted in this cycle are not counted
   assign count_beat_valid = frame_take && !take_aborted
                          || counting && beat_accept && !regs_units_abort;
-  assign count_beat_index = frame_take ? '0 : beat_index_q;
-  assign count_planes = frame_take ? regs_hist_offer.job.planes : job_q.planes;
+
+  // The first beat is the decoded beat of column 0. The index is taken from
+  // flops alone, because it selects the level masks of every lane.
+  assign count_beat_index = counting ? beat_index_q : '0;
 
   nyl_trk_hist_count u_count (
       .clk                  (clk),
       .rst_n                (rst_n),
       .hist_count_beat_valid(count_beat_valid),
       .hist_count_beat_index(count_beat_index),
-      .hist_count_planes    (count_planes),
       .hist_count_beat_data (s_axis_tdata),
       .hist_count_close     (close),
       .count_hist_n0        (count_n0),
@@ -239,8 +239,8 @@ module nyl_trk_hist
   // ===========================================================================
 
   // A job's page is closed DrainCycles after its end, when its last count has
-  // landed. Jobs end at least GapCycles + 1 apart, so the next job's counts
-  // land after the close.
+  // landed. The next job's first count is issued with its plane 0 beat, at
+  // least GapCycles + 2 cycles after the end, and lands after the close.
   ended_job_t    [ DrainDepth-1:0] ended_q;
   logic                            ended_wr_q;
   logic                            ended_rd_q;

@@ -7,29 +7,31 @@
 module nyl_trk_hist_checker
   import nyl_trk_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         s_axis_tvalid,
-    input logic                         s_axis_tready,
-    input logic                         s_axis_tlast,
-    input logic           [TrkTagW-1:0] s_axis_tid,
-    input logic                         regs_hist_offer_valid,
-    input nyl_trk_offer_t               regs_hist_offer,
-    input logic                         hist_regs_offer_take,
-    input logic                         hist_regs_unknown,
-    input logic                         regs_units_abort,
-    input logic                         hist_est_page_valid,
-    input nyl_trk_page_t                hist_est_page,
-    input logic                         est_hist_page_ready,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            s_axis_tvalid,
+    input logic                            s_axis_tready,
+    input logic                            s_axis_tlast,
+    input logic           [   TrkTagW-1:0] s_axis_tid,
+    input logic                            regs_hist_offer_valid,
+    input nyl_trk_offer_t                  regs_hist_offer,
+    input logic                            hist_regs_offer_take,
+    input logic                            hist_regs_unknown,
+    input logic                            regs_units_abort,
+    input logic                            hist_est_page_valid,
+    input nyl_trk_page_t                   hist_est_page,
+    input logic                            est_hist_page_ready,
     // internal
-    input logic                         tready_q,
-    input logic                         frame_idle,
-    input logic                         count_beat_valid,
-    input logic                         end_valid,
-    input logic                         drain_done,
-    input logic                         close_wait_q,
-    input logic                         close,
-    input logic           [        1:0] ended_count_q
+    input logic                            tready_q,
+    input logic                            frame_idle,
+    input logic                            count_beat_valid,
+    input logic           [TrkPlanesW-1:0] count_beat_index,
+    input logic           [TrkPlanesW-1:0] job_planes,
+    input logic                            end_valid,
+    input logic                            drain_done,
+    input logic                            close_wait_q,
+    input logic                            close,
+    input logic           [           1:0] ended_count_q
 );
 
   // Jobs in the unit: one counting, two closing and the waiting page
@@ -184,6 +186,13 @@ module nyl_trk_hist_checker
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     count_beat_valid == count_expected)
   else $error("beat counted that belongs to no live job, or a live beat discarded");
+
+  a_beat_index :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    count_beat_valid
+      |-> frame_take && regs_hist_offer.job.planes != '0 && count_beat_index == '0
+          || !frame_take && job_planes != '0 && count_beat_index <= job_planes)
+  else $error("beat index outside the column");
 
   a_count_beats :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
@@ -368,6 +377,8 @@ bind nyl_trk_hist nyl_trk_hist_checker u_hist_checker (
     .tready_q             (tready_q),
     .frame_idle           (frame_idle),
     .count_beat_valid     (count_beat_valid),
+    .count_beat_index     (count_beat_index),
+    .job_planes           (job_q.planes),
     .end_valid            (end_valid),
     .drain_done           (drain_done),
     .close_wait_q         (close_wait_q),

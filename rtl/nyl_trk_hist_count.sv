@@ -1,6 +1,6 @@
 // =============================================================================
 // nyl_trk_hist_count.sv
-// Column assembly and per-level page counts
+// Per-level page counts as the planes arrive
 // =============================================================================
 
 module nyl_trk_hist_count
@@ -11,7 +11,6 @@ module nyl_trk_hist_count
     // beats of the frame being counted
     input  logic                            hist_count_beat_valid,
     input  logic           [TrkPlanesW-1:0] hist_count_beat_index,
-    input  logic           [TrkPlanesW-1:0] hist_count_planes,
     input  logic           [  TrkLanes-1:0] hist_count_beat_data,
     // page close
     input  logic                            hist_count_close,
@@ -25,15 +24,18 @@ module nyl_trk_hist_count
   // Count slots
   // ===========================================================================
 
-  // Four popcounts take the 15 counts of a three-plane column in four phases,
-  // one column every four beats. Slot (phase, unit) always feeds the same
-  // count, so every accumulator has a single adder. Slots of levels that the
-  // job does not use are not issued.
+  // Two pairs of popcounts count the levels of a plane as it arrives. Plane 0
+  // gives level 3 and n1, plane 1 levels 1 and 5, plane 2 levels 0 and 6, and
+  // levels 2 and 4 follow in the tail cycle after plane 2. Slot (phase, unit)
+  // always feeds the same count.
   localparam int unsigned Units = 4;
   localparam int unsigned Phases = 4;
   localparam int unsigned PhaseW = 2;
   localparam int unsigned PopW = $clog2(TrkLanes + 1);
   localparam int unsigned UnusedLevel = TrkLevels;
+
+  localparam logic [PhaseW-1:0] PhasePlane0 = 2'd0;
+  localparam logic [PhaseW-1:0] PhaseTail = 2'd3;
 
   typedef enum logic [1:0] {
     SlotDecoded = 2'd0,
@@ -45,47 +47,31 @@ module nyl_trk_hist_count
   // Below counts cells decoded 0 that read below the level (e10), above
   // counts cells decoded 1 that read at or above it (e01)
   localparam slot_kind_e SlotKind[Phases][Units] = '{
-      '{SlotDecoded, SlotBelow, SlotAbove, SlotBelow},
-      '{SlotAbove, SlotBelow, SlotAbove, SlotBelow},
-      '{SlotAbove, SlotBelow, SlotAbove, SlotBelow},
-      '{SlotAbove, SlotBelow, SlotAbove, SlotNone}
+      '{SlotNone, SlotDecoded, SlotBelow, SlotAbove},
+      '{SlotBelow, SlotAbove, SlotBelow, SlotAbove},
+      '{SlotBelow, SlotAbove, SlotBelow, SlotAbove},
+      '{SlotBelow, SlotAbove, SlotBelow, SlotAbove}
   };
 
   // The decoded slot is given level 3, which every job uses
   localparam int unsigned SlotLevel[Phases][Units] = '{
-      '{3, 3, 3, 1},
-      '{1, 5, 5, 0},
-      '{0, 2, 2, 4},
-      '{4, 6, 6, UnusedLevel}
+      '{UnusedLevel, 3, 3, 3},
+      '{1, 1, 5, 5},
+      '{0, 0, 6, 6},
+      '{2, 2, 4, 4}
   };
 
   typedef logic [TrkLanes-1:0] lanes_t;
-  typedef logic [TrkLevels:0] level_mask_t;
-
-  function automatic level_mask_t levels_used(logic [TrkPlanesW-1:0] planes);
-    unique case (planes)
-      2'd1:    return level_mask_t'(8'b0000_1000);
-      2'd2:    return level_mask_t'(8'b0010_1010);
-      default: return level_mask_t'(8'b0111_1111);
-    endcase
-  endfunction
-
-  function automatic logic [PhaseW-1:0] last_phase(logic [TrkPlanesW-1:0] planes);
-    unique case (planes)
-      2'd1:    return PhaseW'(0);
-      2'd2:    return PhaseW'(1);
-      default: return PhaseW'(3);
-    endcase
-  endfunction
 
   // ===========================================================================
-  // Column assembly
+  // Planes held for the column
   // ===========================================================================
 
   lanes_t decoded_q;
   lanes_t plane0_q;
   lanes_t plane1_q;
-  logic   column_done;
+  lanes_t beat_q;
+  logic   tail_q;
 
   always_ff @(posedge clk) begin
     if (hist_count_beat_valid && hist_count_beat_index == 2'd0) begin
@@ -99,52 +85,16 @@ module nyl_trk_hist_count
     end
   end
 
-  assign column_done = hist_count_beat_valid && hist_count_beat_index == hist_count_planes;
-
-  // Snapshot of the whole column, held while its phases issue and the next
-  // column assembles. The last plane comes straight from the beat.
-  lanes_t                  column_decoded_q;
-  lanes_t                  column_plane0_q;
-  lanes_t                  column_plane1_q;
-  lanes_t                  column_plane2_q;
-  logic   [TrkPlanesW-1:0] column_planes_q;
-
+  // The tail cycle reads plane 2 from here, one cycle after its beat
   always_ff @(posedge clk) begin
-    if (column_done) begin
-      column_decoded_q <= decoded_q;
-      column_plane0_q  <= hist_count_planes == 2'd1 ? hist_count_beat_data : plane0_q;
-      column_plane1_q  <= hist_count_planes == 2'd2 ? hist_count_beat_data : plane1_q;
-      column_plane2_q  <= hist_count_beat_data;
-      column_planes_q  <= hist_count_planes;
-    end
+    beat_q <= hist_count_beat_data;
   end
 
-  // ===========================================================================
-  // Level masks
-  // ===========================================================================
-
-  lanes_t [TrkLevels-1:0] below;
-
-  assign below[0] = column_plane0_q & ~column_plane1_q & ~column_plane2_q;
-  assign below[1] = column_plane0_q & ~column_plane1_q;
-  assign below[2] = column_plane0_q & ~(column_plane1_q & ~column_plane2_q);
-  assign below[3] = column_plane0_q;
-  assign below[4] = column_plane0_q | (column_plane1_q & ~column_plane2_q);
-  assign below[5] = column_plane0_q | column_plane1_q;
-  assign below[6] = column_plane0_q | column_plane1_q | column_plane2_q;
-
-  lanes_t slot_bits[Phases][Units];
-
-  always_comb begin
-    for (int unsigned phase = 0; phase < Phases; phase++) begin
-      for (int unsigned unit = 0; unit < Units; unit++) begin
-        unique case (SlotKind[phase][unit])
-          SlotDecoded: slot_bits[phase][unit] = column_decoded_q;
-          SlotBelow: slot_bits[phase][unit] = ~column_decoded_q & below[SlotLevel[phase][unit]];
-          SlotAbove: slot_bits[phase][unit] = column_decoded_q & ~below[SlotLevel[phase][unit]];
-          default: slot_bits[phase][unit] = '0;
-        endcase
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= 1'b0;
+    end else begin
+      tail_q <= hist_count_beat_valid && hist_count_beat_index == 2'd3;
     end
   end
 
@@ -152,69 +102,75 @@ module nyl_trk_hist_count
   // Phase issue
   // ===========================================================================
 
-  logic              issue_active_q;
-  logic [PhaseW-1:0] issue_phase_q;
-  logic [PhaseW-1:0] issue_last_q;
-  logic              issue_end;
+  // The lane selects follow the beat index alone, so that the late beat valid
+  // reaches only the valid flags and not the 256 lanes
+  logic              select_plane0;
+  logic              select_plane1;
+  logic              select_plane2;
+  logic              issue_valid;
+  logic [PhaseW-1:0] issue_phase;
 
-  assign issue_end = issue_active_q && issue_phase_q == issue_last_q;
+  assign select_plane0 = hist_count_beat_index == 2'd1;
+  assign select_plane1 = hist_count_beat_index == 2'd2;
+  assign select_plane2 = hist_count_beat_index == 2'd3;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_active_q <= 1'b0;
-      issue_phase_q  <= '0;
-      issue_last_q   <= '0;
-    end else if (column_done) begin
-      issue_active_q <= 1'b1;
-      issue_phase_q  <= '0;
-      issue_last_q   <= last_phase(hist_count_planes);
-    end else if (issue_end) begin
-      issue_active_q <= 1'b0;
-    end else if (issue_active_q) begin
-      issue_phase_q <= issue_phase_q + PhaseW'(1);
-    end
+  assign issue_valid   = tail_q || hist_count_beat_valid && hist_count_beat_index != 2'd0;
+  assign issue_phase   = tail_q ? PhaseTail : hist_count_beat_index - PhaseW'(1);
+
+  // ===========================================================================
+  // Level masks
+  // ===========================================================================
+
+  // Pair A counts a level below 3 with mask plane0 & ~upper, pair B the
+  // level above it with mask plane0 | upper. With plane 0 itself, pair A
+  // takes an empty mask, so that its above unit counts n1.
+  lanes_t latest;
+  lanes_t plane0;
+  lanes_t upper;
+  lanes_t mask_a;
+  lanes_t mask_b;
+  logic   upper_set;
+  logic   upper_plane1;
+
+  assign latest = tail_q ? beat_q : hist_count_beat_data;
+  assign plane0 = select_plane0 ? hist_count_beat_data : plane0_q;
+  assign upper_set = select_plane1 || select_plane2;
+  assign upper_plane1 = select_plane2 || tail_q;
+
+  for (genvar lane = 0; lane < TrkLanes; lane++) begin : gen_lane
+    // Plane 1 for levels 1 and 5, plane 1 or 2 for levels 0 and 6, plane 1
+    // and not plane 2 for levels 2 and 4
+    assign upper[lane]  = latest[lane] ? upper_set : plane1_q[lane] && upper_plane1;
+    assign mask_a[lane] = plane0_q[lane] && !(upper[lane] || select_plane0);
+    assign mask_b[lane] = plane0[lane] || upper[lane];
   end
 
-  level_mask_t             issue_levels;
-  logic        [Units-1:0] issue_valid;
-  lanes_t                  issue_bits   [Units];
+  lanes_t issue_bits[Units];
 
-  assign issue_levels = levels_used(column_planes_q);
-
-  always_comb begin
-    for (int unsigned unit = 0; unit < Units; unit++) begin
-      issue_valid[unit] = 1'b0;
-      issue_bits[unit]  = '0;
-      for (int unsigned phase = 0; phase < Phases; phase++) begin
-        if (issue_phase_q == PhaseW'(phase)) begin
-          issue_valid[unit] = issue_active_q && issue_levels[SlotLevel[phase][unit]];
-          issue_bits[unit]  = slot_bits[phase][unit];
-        end
-      end
-    end
-  end
+  assign issue_bits[0] = ~decoded_q & mask_a;
+  assign issue_bits[1] = decoded_q & ~mask_a;
+  assign issue_bits[2] = ~decoded_q & mask_b;
+  assign issue_bits[3] = decoded_q & ~mask_b;
 
   // ===========================================================================
   // Popcounts
   // ===========================================================================
 
-  localparam int unsigned PopStages = 3;
+  localparam int unsigned PopStages = 2;
 
-  logic [    Units-1:0]             pop_valid;
   logic [     PopW-1:0]             pop_count     [Units];
   logic [PopStages-1:0]             phase_valid_q;
   logic [PopStages-1:0][PhaseW-1:0] phase_q;
+  logic                             pop_valid;
+  logic [   PhaseW-1:0]             pop_phase;
 
   for (genvar unit = 0; unit < Units; unit++) begin : gen_popcount
-    nyl_popcount #(
+    nyl_trk_hist_pop #(
         .Width (TrkLanes),
         .CountW(PopW)
-    ) u_popcount (
+    ) u_pop (
         .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (issue_valid[unit]),
         .in_bits  (issue_bits[unit]),
-        .out_valid(pop_valid[unit]),
         .out_count(pop_count[unit])
     );
   end
@@ -224,13 +180,13 @@ module nyl_trk_hist_count
     if (!rst_n) begin
       phase_valid_q <= '0;
     end else begin
-      phase_valid_q <= {phase_valid_q[PopStages-2:0], issue_active_q};
+      phase_valid_q <= {phase_valid_q[PopStages-2:0], issue_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_active_q) begin
-      phase_q[0] <= issue_phase_q;
+    if (issue_valid) begin
+      phase_q[0] <= issue_phase;
     end
     for (int unsigned stage = 1; stage < PopStages; stage++) begin
       if (phase_valid_q[stage-1]) begin
@@ -239,31 +195,50 @@ module nyl_trk_hist_count
     end
   end
 
+  assign pop_valid = phase_valid_q[PopStages-1];
+  assign pop_phase = phase_q[PopStages-1];
+
   // ===========================================================================
   // Accumulators
   // ===========================================================================
 
-  nyl_trk_count_t acc_q  [Phases][Units];
-  nyl_trk_count_t acc_sum[Phases][Units];
+  // Each popcount has one adder, shared by the counts of its four phases
+  nyl_trk_count_t acc_q   [Phases] [Units];
+  nyl_trk_count_t acc_sum [Phases] [Units];
+  nyl_trk_count_t unit_acc[ Units];
+  nyl_trk_count_t unit_sum[ Units];
   nyl_trk_count_t n0_q;
   nyl_trk_count_t n0_sum;
   logic           n0_hit;
 
   always_comb begin
+    for (int unsigned unit = 0; unit < Units; unit++) begin
+      unit_acc[unit] = '0;
+      for (int unsigned phase = 0; phase < Phases; phase++) begin
+        if (pop_phase == PhaseW'(phase)) begin
+          unit_acc[unit] = acc_q[phase][unit];
+        end
+      end
+      unit_sum[unit] = unit_acc[unit] + TrkCountW'(pop_count[unit]);
+    end
+  end
+
+  always_comb begin
     for (int unsigned phase = 0; phase < Phases; phase++) begin
       for (int unsigned unit = 0; unit < Units; unit++) begin
         acc_sum[phase][unit] = acc_q[phase][unit];
-        if (pop_valid[unit] && phase_q[PopStages-1] == PhaseW'(phase)) begin
-          acc_sum[phase][unit] = acc_q[phase][unit] + TrkCountW'(pop_count[unit]);
+        if (pop_valid && pop_phase == PhaseW'(phase)) begin
+          acc_sum[phase][unit] = unit_sum[unit];
         end
       end
     end
   end
 
   // Cells decoded 0 of the column, from the decoded slot's count
-  assign n0_hit = pop_valid[0] && phase_q[PopStages-1] == PhaseW'(0);
-  assign n0_sum = n0_hit ? n0_q + TrkCountW'(PopW'(TrkLanes) - pop_count[0]) : n0_q;
+  assign n0_hit = pop_valid && pop_phase == PhasePlane0;
+  assign n0_sum = n0_hit ? n0_q + TrkCountW'(PopW'(TrkLanes) - pop_count[1]) : n0_q;
 
+  // The slot without a count keeps a zero accumulator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned phase = 0; phase < Phases; phase++) begin
@@ -275,7 +250,11 @@ module nyl_trk_hist_count
     end else begin
       for (int unsigned phase = 0; phase < Phases; phase++) begin
         for (int unsigned unit = 0; unit < Units; unit++) begin
-          acc_q[phase][unit] <= hist_count_close ? '0 : acc_sum[phase][unit];
+          if (hist_count_close || SlotKind[phase][unit] == SlotNone) begin
+            acc_q[phase][unit] <= '0;
+          end else begin
+            acc_q[phase][unit] <= acc_sum[phase][unit];
+          end
         end
       end
       n0_q <= hist_count_close ? '0 : n0_sum;

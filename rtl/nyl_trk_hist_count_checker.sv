@@ -11,15 +11,12 @@ module nyl_trk_hist_count_checker
     input logic                            rst_n,
     input logic                            hist_count_beat_valid,
     input logic           [TrkPlanesW-1:0] hist_count_beat_index,
-    input logic           [TrkPlanesW-1:0] hist_count_planes,
     input logic                            hist_count_close,
     input nyl_trk_count_t                  count_hist_n0,
     input nyl_trk_count_t                  count_hist_n1,
     input nyl_trk_count_t                  n0_q,
     // internal
-    input logic                            column_done,
-    input logic                            issue_active_q,
-    input logic                            issue_end
+    input logic                            tail_q
 );
 
   localparam int unsigned MaxCells = TrkMaxCols * TrkLanes;
@@ -38,16 +35,17 @@ module nyl_trk_hist_count_checker
   // Column schedule
   // ===========================================================================
 
-  a_beat_index :
+  // The tail of a column issues alone, before its planes are overwritten
+  a_tail_alone :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    hist_count_beat_valid |-> hist_count_planes != '0 && hist_count_beat_index <= hist_count_planes)
-  else $error("beat index outside the column");
+    tail_q |-> hist_count_beat_index == '0)
+  else $error("tail of a column meets a plane of the next one");
 
-  // The phases of a column end by the cycle the next column completes
-  a_issue_keeps_up :
-  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    column_done |-> !issue_active_q || issue_end)
-  else $error("column completed while the previous one still issues");
+  a_tail_after_plane2 :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q) tail_q |-> $past(
+      hist_count_beat_valid && hist_count_beat_index == 2'd3
+  ))
+  else $error("tail cycle without a plane 2 beat before it");
 
   // ===========================================================================
   // Accumulators
@@ -67,6 +65,14 @@ module nyl_trk_hist_count_checker
     hist_count_close |=> n0_q == '0)
   else $error("close did not clear the counts");
 
+  // ===========================================================================
+  // Cover
+  // ===========================================================================
+
+  c_tail_on_decoded :
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    tail_q && hist_count_beat_valid);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
@@ -75,12 +81,9 @@ bind nyl_trk_hist_count nyl_trk_hist_count_checker u_count_checker (
     .rst_n                (rst_n),
     .hist_count_beat_valid(hist_count_beat_valid),
     .hist_count_beat_index(hist_count_beat_index),
-    .hist_count_planes    (hist_count_planes),
     .hist_count_close     (hist_count_close),
     .count_hist_n0        (count_hist_n0),
     .count_hist_n1        (count_hist_n1),
     .n0_q                 (n0_q),
-    .column_done          (column_done),
-    .issue_active_q       (issue_active_q),
-    .issue_end            (issue_end)
+    .tail_q               (tail_q)
 );
