@@ -185,8 +185,8 @@ therefore taken per cycle for every plane count. Levels that a job does not
 use are never issued, and n0 is added as 256 minus the n1 count of each
 column.
 
-A popcount sums groups of 32 lanes in its first stage and the eight groups
-in its second, and its result is added in the next cycle. Every count has a
+A popcount sums groups of 16 lanes in its first stage and the 16 groups in
+its second, and its result is added in the next cycle. Every count has a
 16-bit register, and each popcount has one adder shared by the counts of its
 four cycles. A job's page is closed 3 cycles after the end of the job, when
 its last count has landed. Because ``s_axis_tready`` is low for two cycles
