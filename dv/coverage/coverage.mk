@@ -39,7 +39,7 @@ coverage: $$(COV_DATA)
 	cd $(ROOT) && verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat \
 	  > /dev/null
 	cd $(ROOT) && $(COV_REPORT) --root $(ROOT) --data $(COV_DIR)/merged.dat \
-	  --exclusions $(COV_HERE)/exclusions --min-lines $(COV_MIN) --min-branches $(COV_MIN) \
+	  --exclusions $(COV_HERE)/exclusions --file-list $(ROOT)/rtl/nyl.f --min-lines $(COV_MIN) --min-branches $(COV_MIN) \
 	  $(foreach run,$(COV_KNOWN),--left-out $(run)) | tee $(COV_DIR)/report.txt
 
 # A run's data is written before the list ends, so it is never newer than

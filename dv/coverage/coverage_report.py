@@ -83,11 +83,27 @@ def main():
     parser.add_argument("--min-lines", type=float, default=90.0)
     parser.add_argument("--min-branches", type=float, default=90.0)
     parser.add_argument("--left-out", action="append", default=[])
+    parser.add_argument("--file-list", type=Path, required=True,
+                        help="file list of rtl/ naming the counted sources")
     args = parser.parse_args()
 
     rtl = (args.root / "rtl").resolve()
     tb = (args.root / "dv" / "tb").resolve()
     errors = []
+
+    # Counted sources: the design files of one block's file list
+    try:
+        listed = set()
+        for line in args.file_list.read_text().splitlines():
+            entry = line.split("//", 1)[0].split("#", 1)[0].strip()
+            if entry and not entry.startswith(("+", "-")):
+                listed.add(Path(entry).name)
+    except (OSError, UnicodeDecodeError) as error:
+        print(f"coverage: {error}")
+        return 2
+    if not listed:
+        print(f"coverage: no source in {args.file_list}")
+        return 2
 
     # Points merged over instances and builds by source position
     points = {}
@@ -97,7 +113,8 @@ def main():
             source = Path(keys["f"]).resolve()
             point_type = keys["t"]
             if point_type in LINE_TYPES + BRANCH_TYPES:
-                if source.parent != rtl or source.name.endswith("_checker.sv"):
+                if source.parent != rtl or source.name not in listed or \
+                        source.name.endswith("_checker.sv"):
                     continue
                 key = (source.name, int(keys["l"]), keys.get("n", ""), point_type,
                        keys.get("o", ""))
@@ -119,9 +136,13 @@ def main():
 
     # Source text of each counted file
     sources = {}
-    for path in sorted(rtl.glob("*.sv")):
-        if not path.name.endswith("_checker.sv"):
-            sources[path.name] = path.read_text().splitlines()
+    for name in sorted(listed):
+        path = rtl / name
+        if not path.is_file():
+            errors.append(f"{args.file_list.name} names {name}, which is not in rtl/")
+            continue
+        if not name.endswith("_checker.sv"):
+            sources[name] = path.read_text().splitlines()
 
     # Exclusions, each naming exactly one source line
     excluded = {}
