@@ -226,7 +226,7 @@ Unit                Stage reached                Setup, WC    Setup, BC    Hold,
 ``nyl_out``         routed, check passed         +692.6 ps    +879.9 ps    +22.6 ps     +5.4 ps      0          0
 ``nyl_sched``       routed, check passed         +521.8 ps    +777.7 ps    +47.6 ps     +11.1 ps     0          0
 ``nyl_ingest``      routed, check passed         +257.2 ps    +676.3 ps    +28.6 ps     +15.8 ps     0          0
-``nyl_banks``       killed in detailed routing   met          not timed    not timed    met          not known  not known
+``nyl_banks``       routed, check passed         +603.9 ps    +1,326.7 ps  +89.9 ps     +1.6 ps      0          0
 ``nyl_jobq``        killed in detailed routing   met          not timed    not timed    met          not known  not known
 ``nyl_code_table``  routed, check passed         +706.3 ps    +1,285.8 ps  +81.2 ps     +19.8 ps     0          0
 ``nyl_cnu``         stopped in detailed routing  met          not timed    not timed    met          not known  not known
@@ -253,15 +253,22 @@ by 1.8 ps on a flop-to-output path. Both runs came before the job and token
 registers of the unit were given their reset, which changes the flop type
 of those registers and adds no logic to a path.
 
-``nyl_banks`` has no routed result after two attempts. In each, the kernel
-stopped the router for want of memory, the second time at 7.3 GB, 58
-minutes into its first detailed routing pass on two threads, with 1,211
-violations at 80 % of that pass. The macro columns of the second attempt had
-halved the violations at that point (2,361 in the first attempt). The first
-pass of a unit without macros also ends with violations (3,618 for
-``nyl_sched``, which then routed clean), so the count does not show whether
-the unit would converge. Both attempts built the clock tree around the
-macros.
+``nyl_banks`` (Z = 32) has 9,689 cells, 951.8 um2 of cells and 20
+``fakeregfile_128x64`` macros (5,617.9 um2) after routing, in 8,776 s of
+flow time on four threads. It was the only layout on the machine, beside
+simulation builds, and ran with the macro columns and the clock
+tree of this section, on commit ``b52fc29``, before the unused shared write
+registers were removed from the macro variant of the memory wrapper (which
+synthesis had already dropped). Its first detailed routing pass ended with
+2,038 violations after 51 minutes, the first optimization pass left 227 and
+the later passes none, and the router peaked at 8.7 GB. The tree reaches the
+macros and flops from 103.8 ps to 198.6 ps at WC, against the 200 ps that the
+ports are timed with. The worst setup path runs from the read tile select
+flop of a bank slice through the parity check to ``banks_core_rd_perr``, and
+the worst hold path at BC from a flop straight to an output port. The two
+earlier attempts were stopped by the kernel for want of memory while other
+layouts and builds ran beside them, the second at 7.3 GB with 1,211
+violations at 80 % of the first pass.
 
 ``nyl_jobq`` has no routed result after two attempts. Both passed clock
 tree synthesis and global routing with hold repaired (the second with 74
@@ -576,32 +583,33 @@ below do not depend on it.
 
 ``make synth-trk`` synthesizes the engine as one flat netlist and times it
 before placement, with the clock ideal and no wire load. The results are
-given in the table below. They were measured on commit ``1f414b6``, whose
-engine sources are those of ``83426e8``, where the same figures were
-measured first.
+given in the table below, for the first sources (commit ``1f414b6``) and for
+the sources after the estimator was made serial (commit ``11ec767``).
 
-=========================================  ==============================================
-Figure                                     Result
-=========================================  ==============================================
-Standard cells                             53,430, of which 6,984 flops (1,098 with
+=========================================  ==========================  ==========================
+Figure                                     ``1f414b6``                 ``11ec767``
+=========================================  ==========================  ==========================
+Standard cells                             53,430                      48,238
+Flops                                      6,984 (1,098 with           not counted
                                            asynchronous reset)
-Macros                                     2 ``fakeregfile_128x64``
-Cells counted against the layout limit     53,432, above the limit of 40,000
-Area, cells                                7,173.7 um2
-Area, macros                               561.8 um2
-Area, total                                7,735.5 um2
-Worst setup slack, WC                      +626.4 ps
-Worst setup slack, BC                      +1,253.0 ps
-Worst hold slack, WC (not judged)          +53.8 ps
-Worst hold slack, BC (not judged)          +20.5 ps
-Ports without a minimum or maximum delay   none (330 in, 47 out)
-Flow time                                  334 s
-Wall time of ``make synth-trk``            6 min 13 s, on two cores of a loaded machine
-=========================================  ==============================================
+Macros                                     2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``
+Cells counted against the layout limit     53,432                      48,240
+Area, cells                                7,173.7 um2                 6,490.6 um2
+Area, macros                               561.8 um2                   561.8 um2
+Worst setup slack, WC                      +626.4 ps                   +622.6 ps
+Worst setup slack, BC                      +1,253.0 ps                 +1,247.9 ps
+Worst hold slack, WC (not judged)          +53.8 ps                    +53.8 ps
+Worst hold slack, BC (not judged)          +20.5 ps                    +20.6 ps
+Ports without a minimum or maximum delay   none (330 in, 47 out)       none (330 in, 47 out)
+Flow time                                  334 s                       339 s
+=========================================  ==========================  ==========================
 
 Timing passes at both corners, and the target fails on the cell count
-alone. The worst setup paths of each port group and the worst path between
-flops are given in the table below, at WC.
+alone, which is above the layout limit in both runs. The worst setup path of
+the second run is the same as in the first (``paddr[1]`` to the offer
+register of the input unit, +622.6 ps). The worst setup paths of each port
+group and the worst path between flops of the first run are given in the
+table below, at WC.
 
 =============================  =======================================  ===========
 Start point                    End point                                Slack

@@ -58,7 +58,9 @@ completion record per job in an in-order completion queue.
 Every feature above is built and tested at the top level, and full-size
 synthesis meets the 2,604 ps clock. The block is not yet released, because
 `make pnr` does not pass every unit (see the known issues), and the `ID`
-register keeps its pre-release value 0x4E594C01.
+register keeps its pre-release value 0x4E594C01. The read-threshold tracking
+engine is built and tested at its own top level, with its model, proofs and
+synthesis, and its coverage, mutants and layout are still to be done.
 
 ## Documents
 
@@ -71,6 +73,11 @@ register keeps its pre-release value 0x4E594C01.
 | `doc/verification.rst` | Testbench, test plan, coverage, formal proofs and mutants |
 | `doc/implementation.rst` | Synthesis, layout and gate-level flow on ASAP7 |
 | `sw/nyl_regs.h` | Register header for firmware |
+| `doc/trk_interface.rst` | Tracking engine ports, registers, job and record formats, ordering, reset |
+| `doc/trk_algorithm.rst` | Tracking engine fixed-point estimator and context update |
+| `doc/trk_microarchitecture.rst` | Tracking engine units, memories and internal signals |
+| `doc/trk_verification.rst` | Tracking engine model, testbench, test plan and proofs |
+| `sw/nyl_trk_regs.h` | Tracking engine register header for firmware |
 
 ## Running the checks
 
@@ -166,8 +173,85 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | Layout of `nyl_sched` with the column counts, same figures | 16,346 cells, 2,065.2 um2, +521.8, +777.7, +47.6, +11.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | Layout of `nyl_ingest` (Z = 32), same figures, on the sources before its reset job and token registers | 10,140 cells, 1,158.6 um2, +257.2, +676.3, +28.6, +15.8 ps, 0, 0 (-1.8 ps BC hold in the first attempt, with 150 ps of port latency) | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
 | Layout of `nyl_code_table`, same figures | 5,147 cells (26 fakeregfile_128x64), 7,745.0 um2, +706.3, +1,285.8, +81.2, +19.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
+| Layout of `nyl_banks` (Z = 32), same figures, on the sources before the removal of the memory wrapper's unused shared write registers | 9,689 cells (20 fakeregfile_128x64), 6,569.7 um2, +603.9, +1,326.7, +89.9, +1.6 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
 | Reduced build netlist (102,969 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, the ten tests of the reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 10 of 10 pass (479 jobs in 157,412 cycles, 108 s) | all pass | `make gls` (`gls-decode`) |
+
+## Read-threshold tracking engine
+
+The read-threshold tracking engine (`nyl_trk_top`) is a companion block,
+usable without the decoder. It keeps 256 tracking contexts, each the tracked
+read offset of one read level of a group of pages. For every decoded page
+that firmware submits, it counts the cells that each read level put on the
+wrong side, estimates the optimal read level from the error rates on both
+sides and moves the context's offset toward it. The channel controller
+fetches a tracked offset through the lookup port before each read. It shares
+only the memory wrappers, the reset synchronizer, the popcount and the plane
+encoding with the decoder, and has its own file list (`rtl/nyl_trk.f`),
+registers, header and tests.
+
+```
+     APB4                       s_axis (decoded bits and planes, TID = tag)
+       |                                  |
++------v-------+   offer   +--------------v--+
+| nyl_trk_regs |---------->|  nyl_trk_hist   |  frame matching, per-level
+| queues, irq  |           |                 |  counts
++--^-------+---+           +--------+--------+
+   | record|  context               | page with its job fields
+   |       |  commands     +--------v--------+
+   +-------|---------------|   nyl_trk_est   |  logs, inverse Q, common-slope
+           |               |                 |  fit, update, record
+           |               +--------+--------+
+           |                        | read, write, hold
+           |               +--------v--------+
+           +-------------->|   nyl_trk_ctx   |<---- lookup port
+                           | 256 x 63 + par  |
+                           +-----------------+
+```
+
+- Hard, two-plane and three-plane pages of 1 to 152 block columns, one input
+  beat per cycle.
+- Page estimates from a common-slope least-squares fit over every used side
+  of a soft page, from the context's sigma on a hard page, and one maximum
+  step beyond the outer level on a one-sided page. Clean and skewed pages
+  make no update.
+- 8-entry job queue with tags and an in-order 8-entry completion queue, abort
+  of all jobs with a cut-off at the context write, refusals with sticky bits.
+- Context table in the one-read one-write wrapper with parity on two
+  register-file macros, valid flags cleared by reset, APB context writes held
+  while the estimator owns the context.
+- Lookups accepted every cycle, answered exactly 3 cycles later, stalled only
+  by the estimator's and APB's reads of the table.
+
+The engine's documents are `doc/trk_interface.rst` (ports, registers, job
+and record formats, ordering, reset), `doc/trk_algorithm.rst` (the
+fixed-point algorithm), `doc/trk_microarchitecture.rst` (units and their
+signals) and `doc/trk_verification.rst` (model, testbench, test plan and
+proofs). Firmware uses `sw/nyl_trk_regs.h`. Its lint, elaboration, tests and
+proofs run in `make lint`, `make elab`, `make test` and `make formal`, and
+`make lint-trk`, `make elab-trk`, `make test-trk` and `make formal-trk` run
+them alone.
+
+The engine's figures are given in the table below. The tracking figures come
+from the bit-exact model with the page model of its testbench, drift added
+and sigma mapped to 16 DAC steps, and the RTL matches the model on every
+record and context word of `make test-trk`.
+
+| Figure | Measured | Target | Make target |
+| --- | --- | --- | --- |
+| Hard-read tracking after 12 pages, contexts within 0.1 sigma (200 contexts) | 99.0 % | at least 95 % | `make trk-measure` |
+| Hard-read tracking, raw error rate at the tracked level over that at the optimum | 1.006 | at most 1.1 | `make trk-measure` |
+| Three-plane tracking after 4 pages, contexts within 0.1 sigma | 99.5 % | at least 95 % | `make trk-measure` |
+| Three-plane tracking, error rate ratio | 1.011 | at most 1.1 | `make trk-measure` |
+| Pages of all ones and all zeros at the optimum, hard and three-plane reads, contexts within 0.1 sigma on all 12 pages | 100 % | 100 % | `make trk-measure` |
+| Pages of 90 % ones at the optimum, three-plane reads | 100 % | 100 % | `make trk-measure` |
+| Pages of 90 % ones at the optimum, hard reads | 80 % (worst 0.165 sigma) | 100 % | `make trk-measure` |
+| Input cycles lost between back-to-back frames of 16 columns | 2 | at most 2 | `make test-trk` (`throughput`) |
+| Record latency from the frame's TLAST beat, with room in the completion queue | 46 to 54 cycles | at most 100 | `make test-trk` (`latency`) |
+| Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
+| Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
+| Synthesis at 2,604 ps, worst setup slack WC and BC | +622.6 ps, +1,247.9 ps | at least 0 | `make synth-trk` |
+| Cells after synthesis | 48,238 | under 40,000 | `make synth-trk` |
 
 ## Known issues
 
@@ -177,7 +261,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Five of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest` and `nyl_code_table`. Three have no routed result after two attempts each. `nyl_banks` was stopped by the kernel for want of memory both times, the second at 7.3 GB, 58 minutes into its first detailed routing pass, with 1,211 violations at 80 % of that pass. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired both times, and its second attempt ended the first detailed routing pass with 6,537 violations and was stopped by the kernel for want of memory at 8.4 GB in the second pass (4,940 violations at 30 %), so it likely needs a lower utilization than 45 %. `nyl_cnu` (Z = 16) stopped in hold repair in its first attempt, because its clock tree had 386 ps of skew at BC around the macros. Built without the macros as obstructions (220 ps to 327 ps at BC) and with its ports timed against 260 ps, the second attempt repaired hold and passed global routing, ended its first detailed routing pass with 5,915 violations, and was stopped at 10.3 GB in the second pass to keep the machine's memory for the other runs. The layouts ran on the sources before the last changes of the units (the reset registers of `nyl_ingest`, the poisoned layer visits of `nyl_cnu`, the shared pin copy loop of the memory wrapper). `doc/implementation.rst`, section 4, gives the sources of each run. |
+| Layout incomplete: `make pnr` fails | Six of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and, in its third attempt, the only layout on the machine, `nyl_banks`. Two have no routed result after two attempts each. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired both times, and its second attempt ended the first detailed routing pass with 6,537 violations and was stopped by the kernel for want of memory at 8.4 GB in the second pass (4,940 violations at 30 %), while other runs shared the machine. Where its violations sit has not been found yet. `nyl_cnu` (Z = 16) stopped in hold repair in its first attempt, because its clock tree had 386 ps of skew at BC around the macros. Built without the macros as obstructions and with its ports timed against 260 ps, the second attempt repaired hold and passed global routing, ended its first detailed routing pass with 5,915 violations, and was stopped at 10.3 GB in the second pass to keep the machine's memory for the other runs. Neither was run again alone, because one layout at a time held the machine and `nyl_banks` took 146 minutes. The layouts ran on the sources before the last changes of the units (the reset registers of `nyl_ingest`, the poisoned layer visits of `nyl_cnu`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
 | Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before five changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write, the shared pin copy loop of the one-read one-write memory wrapper and the removal of that wrapper's unused shared write registers from its macro variant. The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. The unused shared write registers were already dropped by synthesis, and without them the full-size check node unit keeps the same flops and cells in Yosys. |
 | Gate-level runs cover ten top-level tests | `make gls` runs 10 of the 34 reduced runs of the CI list on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. Of the other 24, 13 read the hand-over probes and 4 inject faults, so they cannot run on a netlist, and 7 that read neither (`apb_reset`, `bad_table`, `code_limits`, `limit_max`, `partial_walk`, `probe_tid`, `reset_apb`) are left out to keep the runs short. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
@@ -188,9 +272,15 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI time not measured as a whole | `.ci/run` runs every test once: `make test` runs the top-level list and the unit tests on builds that record coverage, `make coverage` only merges their data, `make formal` runs beside `make test`, and each mutant recompiles through ccache only the C++ that its fault changes. The changed steps were timed one at a time on a shared machine (see Running the checks), and the two-core time is estimated from their CPU time. A whole run on eight and on two cores has not been timed, so the 30-minute and 100-minute limits are not yet shown to hold. |
+| CI time on two cores not measured | `.ci/run` runs every test once: `make test` runs the top-level list and the unit tests on builds that record coverage, `make coverage` only merges their data, `make formal` runs beside `make test`, and each mutant recompiles through ccache only the C++ that its fault changes. The whole run was timed once on eight cores (see Running the checks), on a machine shared with other builds. It has not been timed on two cores. Its CPU time puts a two-core run near the 100-minute limit, so that limit is not shown to hold. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
-| Companion blocks not built | The read-threshold tracking engine and the cross-die XOR parity rebuild engine are separate blocks, each usable alone, and are not part of this repository. |
+| Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
+| Tracking engine above the layout cell limit | `make synth-trk` counts 48,238 cells against the 40,000 that a whole layout may take, so `make pnr-trk` stops at its cell check and the engine has not been laid out, whole or by units. The first sources counted 53,430. Taking the estimator's sides one per cycle through one log unit and one multiplier, and its divider one quotient bit per cycle, removed about 5,200 cells and lengthened a three-plane job from 40 to 43 cycles. The input unit's seven 256-bit column and snapshot registers and its four popcounts are the largest remaining part (about 43 % of the engine). Timing passes at both corners. |
+| Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
+| Tracking engine coverage and mutants not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches, and no mutants have been drawn on its units. |
+| Tracking engine netlist runs only in Icarus | `make gls-trk` runs the synthesized netlist from unknown values in Icarus through reset, register reads and one hard-read job, which passes, but its Verilator run under the engine's testbench does not build, because the testbench reads internal signals and the table's fault hook, which a netlist does not have. `make gls-trk` therefore fails. |
+| Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
+| Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). An `ABORT` write abandoned after its setup phase, which APB4 does not allow, still aborts. `nyl_trk_regs` holds about 600 lines of logic and is not split. |
