@@ -584,30 +584,29 @@ below do not depend on it.
 ``make synth-trk`` synthesizes the engine as one flat netlist and times it
 before placement, with the clock ideal and no wire load. The results are
 given in the table below, for the first sources (commit ``1f414b6``) and for
-the sources after the estimator was made serial (commit ``11ec767``).
+the sources after the estimator was made serial and the input unit counts
+each plane as it arrives (commit ``aeea192``).
 
 =========================================  ==========================  ==========================
-Figure                                     ``1f414b6``                 ``11ec767``
+Figure                                     ``1f414b6``                 ``aeea192``
 =========================================  ==========================  ==========================
-Standard cells                             53,430                      48,238
-Flops                                      6,984 (1,098 with           not counted
-                                           asynchronous reset)
+Standard cells                             53,430                      41,010
 Macros                                     2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``
-Cells counted against the layout limit     53,432                      48,240
-Area, cells                                7,173.7 um2                 6,490.6 um2
+Cells counted against the layout limit     53,432                      41,012
+Area, cells                                7,173.7 um2                 5,575.2 um2
 Area, macros                               561.8 um2                   561.8 um2
-Worst setup slack, WC                      +626.4 ps                   +622.6 ps
-Worst setup slack, BC                      +1,253.0 ps                 +1,247.9 ps
-Worst hold slack, WC (not judged)          +53.8 ps                    +53.8 ps
-Worst hold slack, BC (not judged)          +20.5 ps                    +20.6 ps
+Worst setup slack, WC                      +626.4 ps                   +683.4 ps
+Worst setup slack, BC                      +1,253.0 ps                 +1,275.1 ps
+Worst hold slack, WC (not judged)          +53.8 ps                    +36.1 ps
+Worst hold slack, BC (not judged)          +20.5 ps                    +18.2 ps
 Ports without a minimum or maximum delay   none (330 in, 47 out)       none (330 in, 47 out)
-Flow time                                  334 s                       339 s
+Flow time                                  334 s                       199 s
 =========================================  ==========================  ==========================
 
 Timing passes at both corners, and the target fails on the cell count
 alone, which is above the layout limit in both runs. The worst setup path of
-the second run is the same as in the first (``paddr[1]`` to the offer
-register of the input unit, +622.6 ps). The worst setup paths of each port
+the second run starts where that of the first does (``paddr[1]`` to the
+offer register of the input unit, +683.4 ps). The worst setup paths of each port
 group and the worst path between flops of the first run are given in the
 table below, at WC.
 
@@ -640,10 +639,13 @@ estimator (``u_est.est_ctx_wr_word``) and the context command register of
 then from output flops to their ports (+29.0 ps). Hold is reported here and
 judged on the routed design only, as for the decoder (section 3).
 
-The flops of the netlist are given by unit in the table below. The input
-unit's count stage keeps the assembled column and its snapshot (seven
-registers of 256 bits) and the stages of its four popcounts, and the job and
-completion queues of ``u_regs`` are held in flops.
+The flops of the netlist of the first sources (commit ``1f414b6``) are given
+by unit in the table below. There, the input unit's count stage kept the
+assembled column and its snapshot (seven registers of 256 bits) and the
+stages of its four popcounts. The count stage of commit ``aeea192`` keeps the
+decoded beat and planes 0 and 1 only and counts each plane as it arrives, and
+its flops have not been counted by unit. The job and completion queues of
+``u_regs`` are held in flops in both.
 
 ====================  =====  ===========================================================
 Unit                  Flops  Largest registers

@@ -431,7 +431,7 @@ module nyl_ram_1r1w #(
     end
 
     // Landed write
-    // The flop array registers no shared write enable beside the tile copies,
+    // The macro variant registers no shared write enable beside the tile copies,
     // so the write that reaches the tiles is rebuilt from them for the row
     // check. Every tile row holds the same mask.
     if (WrStage) begin : gen_landed_stage
