@@ -1288,12 +1288,13 @@ uninstrumented ones, but a CI run executes every run once instead of twice.
 4.5 Coverage results
 --------------------
 
-The figures below were measured with ``make coverage`` on a clean clone of
-the final sources over the runs of ``dv/tests/ci.list`` and the unit tests.
-Both figures are above the 90 % target, and all 65 cover points of the
-testbench were hit. The points not hit are the saturation arms of the
-``nyl_cnu_read`` and ``nyl_cnu_write`` adders and the ``return`` arms of
-``nyl_sched`` described in 4.1.
+The figures below were measured with ``make coverage`` in a run of ``.ci/run``
+on a clean clone of the final sources (commit ``ffdcae4``), over the runs
+of ``dv/tests/ci.list`` and the unit tests. Only the files of the decoder's
+file list (``rtl/nyl.f``) are counted. Both figures are above the 90 %
+target, and all 69 cover points of the testbench were hit. The points not
+hit are the saturation arms of the ``nyl_cnu_read`` and ``nyl_cnu_write``
+adders and the ``return`` arms of ``nyl_sched`` described in 4.1.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded
@@ -1302,24 +1303,24 @@ File                    Lines       %        Branches    %        Excluded
 ``nyl_cnu.sv``          38/38       100.0    91/91       100.0    0
 ``nyl_cnu_read.sv``     15/16       93.8     32/34       94.1     0
 ``nyl_cnu_write.sv``    13/14       92.9     19/21       90.5     0
-``nyl_code_table.sv``   1/1         100.0    0/0         100.0    0
+``nyl_code_table.sv``   3/3         100.0    7/7         100.0    0
 ``nyl_core.sv``         1/1         100.0    0/0         100.0    0
 ``nyl_crc32.sv``        14/14       100.0    9/9         100.0    9
 ``nyl_edec.sv``         4/4         100.0    5/5         100.0    0
 ``nyl_ingest.sv``       69/69       100.0    144/144     100.0    1
 ``nyl_ingest_walk.sv``  35/35       100.0    73/73       100.0    0
-``nyl_jobq.sv``         82/82       100.0    109/109     100.0    0
+``nyl_jobq.sv``         82/82       100.0    111/111     100.0    0
 ``nyl_jobq_queue.sv``   18/18       100.0    45/45       100.0    0
 ``nyl_out.sv``          53/53       100.0    98/98       100.0    1
 ``nyl_popcount.sv``     18/18       100.0    10/10       100.0    2
 ``nyl_ram_1p.sv``       12/12       100.0    10/10       100.0    2
-``nyl_ram_1r1w.sv``     27/27       100.0    40/40       100.0    0
+``nyl_ram_1r1w.sv``     29/29       100.0    42/42       100.0    0
 ``nyl_ram_parity.sv``   2/2         100.0    0/0         100.0    0
 ``nyl_rst_sync.sv``     1/1         100.0    2/2         100.0    0
 ``nyl_sched.sv``        49/49       100.0    93/97       95.9     2
 ``nyl_shift.sv``        7/7         100.0    11/11       100.0    0
 ``nyl_term.sv``         40/40       100.0    70/70       100.0    0
-Total                   543/545     99.6     900/908     99.1     17
+Total                   547/549     99.6     911/919     99.1     17
 ======================  ==========  =======  ==========  =======  ========
 
 5. Running

@@ -93,21 +93,20 @@ of each testbench first and every mutant after it through ccache, so a
 mutant recompiles only the C++ that its fault changes. CI must finish within
 30 minutes on eight cores and within 100 minutes on two.
 
-The changed steps were timed on eight cores shared with a layout run and
-other builds, so only their CPU times are given. One full-size elaboration
-took 140 s of CPU time and 3.0 GB at most, against 219 s and 3.8 GB with the
-`opt_clean` pass that used to precede the checks. A mutant of the reduced
-build took 24 s of CPU time to build from the cache, against 132 s for a
-full build, and the whole of `make mutants` took 3,055 s of CPU time. The
-whole of `.ci/run` has not been timed since these changes, on eight cores or
-on two.
+`.ci/run` was run once on a clean clone of the final sources (commit
+`ffdcae4`) with no HOME, on eight cores, and passed in 1,790 s (29 min 51
+s): `make lint` 15 s, `make elab` 255 s, `make test` 1,005 s (114 top-level
+runs of the decoder and 37 of the tracking engine, no failure) with `make
+formal` beside it (591 s), `make coverage` 4 s and `make mutants` 511 s. The
+run took 11,090 s of CPU time, so a two-core run needs at least 92 minutes
+and has not been timed.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds |
-| `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage |
-| `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds, and the same on the tracking engine (`make lint-trk`) |
+| `make elab` | Yosys elaboration with latch, loop and driver checks, of every shipped build and of the tracking engine (`make elab-trk`) |
+| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`) |
+| `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs, and the tracking engine's proofs (`make formal-trk`) |
 | `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions`, from the data of the last `make test` (running only what is missing or stale) |
 | `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
@@ -145,8 +144,8 @@ target that measured it.
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
 | Three-plane soft read, SNR at a frame error rate of 10^-2 (2,000 codewords a point, limit 20): fixed-point model 6.273 dB, floating-point sum-product 6.207 dB | 0.066 dB gap | at most 0.25 dB | `make fer` |
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
-| RTL line and branch coverage over the CI tests, checkers excluded | 99.6 % of lines (543/545), 99.1 % of branches (900/908), 65 of 65 cover points | at least 90 % each | `make coverage` |
-| Test plan cover points hit | 65 of 65 | all | `make coverage` |
+| RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919), 69 of 69 cover points | at least 90 % each | `make coverage` |
+| Test plan cover points hit | 69 of 69 | all | `make coverage` |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
 | Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
 
@@ -267,12 +266,11 @@ fails, or a weakness found in review, with its reason.
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
 | Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
-| Coverage and mutants not re-run on the code table clearing | `make coverage` and the whole of `make mutants` were not run after the code table clearing after reset, the copy A shift check and the four cover points added for them (`ct_clear_refused_c`, `ct_clear_last_cycle_c`, `ct_clear_first_free_c`, `copy_a_shift_c`), so the coverage and mutant figures above come from the sources before them. No line that a mutant row names was changed. The six rows of `nyl_jobq` (M05, M06, M15, M23, M30, M33) were run again on the new sources and are killed by `queues`. The nine rows of `nyl_sched` (M03, M04, M08, M09, M16, M18, M21, M26, M31) were run again and are killed by their unit tests. |
 | Writes after a parity error while decoding | A layer visit whose read pass sees a parity error in the posterior, sign or magnitude memory, or in code table copy A, retires its slots but writes no posterior lane, sign word or magnitude record, and a slot whose Q FIFO word fails parity writes nothing, so no core memory is written with a value computed from a word that failed parity. The check bits and flip flag of the poisoned visit are still computed from the bad word and reported, but a pending parity error takes priority, so the job can only end PARITY_ERROR. After a Q FIFO error the other slots of that layer and its magnitude record are still written, so the memories of the failed job no longer agree with one another. The job sends no frame, and the bank is loaded afresh for the next codeword. |
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI time on two cores not measured | `.ci/run` runs every test once: `make test` runs the top-level list and the unit tests on builds that record coverage, `make coverage` only merges their data, `make formal` runs beside `make test`, and each mutant recompiles through ccache only the C++ that its fault changes. The whole run was timed once on eight cores (see Running the checks), on a machine shared with other builds. It has not been timed on two cores. Its CPU time puts a two-core run near the 100-minute limit, so that limit is not shown to hold. |
+| CI time on two cores not measured | `.ci/run` runs every test once and passed in 29 min 51 s on eight cores, within the 30 minutes. It has not been timed on two cores. Its 11,090 s of CPU time put a two-core run at 92 minutes or more, against the 100-minute limit, so that limit is not shown to hold and has little margin. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
