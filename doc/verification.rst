@@ -1289,7 +1289,7 @@ uninstrumented ones, but a CI run executes every run once instead of twice.
 --------------------
 
 The figures below were measured with ``make coverage`` in a run of ``.ci/run``
-on a clean clone of the final sources (commit ``ffdcae4``), over the runs
+on a clean clone of commit ``2e64082``, over the runs
 of ``dv/tests/ci.list`` and the unit tests. Only the files of the decoder's
 file list (``rtl/nyl.f``) are counted. Both figures are above the 90 %
 target, and all 69 cover points of the testbench were hit. The points not
