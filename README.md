@@ -93,14 +93,13 @@ of each testbench first and every mutant after it through ccache, so a
 mutant recompiles only the C++ that its fault changes. CI must finish within
 30 minutes on eight cores and within 100 minutes on two.
 
-`.ci/run` was run once on a clean clone of commit `2e64082` with no HOME, on eight cores, and passed in 1,790 s (29 min 51
-s): `make lint` 15 s, `make elab` 255 s, `make test` 1,005 s (114 top-level
-runs of the decoder and 37 of the tracking engine, no failure) with `make
-formal` beside it (591 s), `make coverage` 4 s and `make mutants` 511 s. The
-run took 11,090 s of CPU time, so a two-core run needs at least 92 minutes
-and has not been timed.
-The commits after it change documents and one comment of the memory
-wrapper.
+`.ci/run` was run once on a clean clone of commit `2e64082` with no HOME, on
+eight cores, and passed in 1,790 s (29 min 51 s): `make lint` 15 s, `make
+elab` 255 s, `make test` 1,005 s (114 top-level runs of the decoder and 37
+of the tracking engine, no failure) with `make formal` beside it (591 s),
+`make coverage` 4 s and `make mutants` 511 s. The run took 11,090 s of CPU
+time, so a two-core run needs at least 92 minutes and has not been timed.
+The commits after it change documents and one comment of the memory wrapper.
 
 | Target | What it runs |
 | --- | --- |
