@@ -261,8 +261,8 @@ fails, or a weakness found in review, with its reason.
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete: `make pnr` fails | Six of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and, in its third attempt, the only layout on the machine, `nyl_banks`. Two have no routed result after two attempts each. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired both times, and its second attempt ended the first detailed routing pass with 6,537 violations and was stopped by the kernel for want of memory at 8.4 GB in the second pass (4,940 violations at 30 %), while other runs shared the machine. Where its violations sit has not been found yet. `nyl_cnu` (Z = 16) stopped in hold repair in its first attempt, because its clock tree had 386 ps of skew at BC around the macros. Built without the macros as obstructions and with its ports timed against 260 ps, the second attempt repaired hold and passed global routing, ended its first detailed routing pass with 5,915 violations, and was stopped at 10.3 GB in the second pass to keep the machine's memory for the other runs. Neither was run again alone, because one layout at a time held the machine and `nyl_banks` took 146 minutes. The layouts ran on the sources before the last changes of the units (the reset registers of `nyl_ingest`, the poisoned layer visits of `nyl_cnu`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
-| Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before five changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write, the shared pin copy loop of the one-read one-write memory wrapper and the removal of that wrapper's unused shared write registers from its macro variant. The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. The unused shared write registers were already dropped by synthesis, and without them the full-size check node unit keeps the same flops and cells in Yosys. |
-| Gate-level runs cover ten top-level tests | `make gls` runs 10 of the 34 reduced runs of the CI list on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. Of the other 24, 13 read the hand-over probes and 4 inject faults, so they cannot run on a netlist, and 7 that read neither (`apb_reset`, `bad_table`, `code_limits`, `limit_max`, `partial_walk`, `probe_tid`, `reset_apb`) are left out to keep the runs short. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. |
+| Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before seven changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write, the shared pin copy loop of the one-read one-write memory wrapper, the removal of that wrapper's unused shared write registers from its macro variant, the code table clearing after reset (a counter and a 2:1 multiplexer in front of the table's write port) and the copy A shift check of the scheduler (an 8-bit compare beside the column compare on the copy A error path). The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. The unused shared write registers were already dropped by synthesis, and without them the full-size check node unit keeps the same flops and cells in Yosys. |
+| Gate-level runs cover ten top-level tests | `make gls` runs 10 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. The 12 reduced runs added since the ten were chosen are not run on the netlist. Of the other 24 runs that the list held then, 13 read the hand-over probes and 4 inject faults, so they cannot run on a netlist, and 7 that read neither (`apb_reset`, `bad_table`, `code_limits`, `limit_max`, `partial_walk`, `probe_tid`, `reset_apb`) are left out to keep the runs short. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
 | Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
