@@ -113,8 +113,9 @@ module nyl_trk_est_fit
   logic signed [     TkInBW-1:0] times_b;
   logic        [      TrkKW-1:0] k_a;
   logic        [      TrkKW-1:0] k_b;
-  logic signed [      TrkDenW:0] times_sum;
+  logic                          times_subtract;
   logic signed [     TkOutW-1:0] times_diff;
+  logic signed [      TrkDenW:0] times_sum;
 
   always_comb begin
     k_a     = k1;
@@ -166,14 +167,33 @@ module nyl_trk_est_fit
   logic signed [TrkDivisorW-1:0] times_ka;
   logic signed [TkOutW-1:0] times_kb;
 
-  assign times_ka   = TrkDivisorW'(nyl_trk_times_k(TrkTimesKW'(times_a), k_a));
-  assign times_kb   = TkOutW'(nyl_trk_times_k(TrkTimesKW'(times_b), k_b));
-  assign times_sum  = (TrkDenW + 1)'(times_ka) + (TrkDenW + 1)'(times_kb);
-  assign times_diff = TkOutW'(times_ka) - times_kb;
+  assign times_ka = TrkDivisorW'(nyl_trk_times_k(TrkTimesKW'(times_a), k_a));
+  assign times_kb = TkOutW'(nyl_trk_times_k(TrkTimesKW'(times_b), k_b));
+
+  // One adder forms the sums and the differences, the sums taken from its low
+  // bits
+  assign times_subtract = (step == StepNum) | (step == StepZsum);
+  assign times_diff = TkOutW'(times_ka) + (times_subtract ? ~times_kb : times_kb)
+                    + TkOutW'(times_subtract);
+  assign times_sum = (TrkDenW + 1)'(times_diff);
 
   logic signed [TrkTsumW-1:0] tsum_q;
   logic signed [TrkZsumW-1:0] zsum_q;
   logic signed [   TrkDenW:0] den_q;
+  logic signed [ TrkSxzW-1:0] centred_base;
+  logic signed [ TrkSxzW-1:0] centred;
+
+  // Centred sums, one subtract shared by the four of them
+  always_comb begin
+    case (step_q)
+      StepTz2 + StepW'(1): centred_base = sxz2_q;
+      StepTt1 + StepW'(1): centred_base = TrkSxzW'(sxx1_q);
+      StepTt2 + StepW'(1): centred_base = TrkSxzW'(sxx2_q);
+      default:             centred_base = sxz1_q;
+    endcase
+  end
+
+  assign centred = centred_base - TrkSxzW'(prod_q);
 
   always_ff @(posedge clk) begin
     if (active) begin
@@ -199,10 +219,10 @@ module nyl_trk_est_fit
     // Centred sums, in place of the products with the counts
     if (busy_q && !est_fit_start) begin
       case (step_q)
-        StepTz1 + StepW'(1): sxz1_q <= sxz1_q - TrkSxzW'(prod_q);
-        StepTz2 + StepW'(1): sxz2_q <= sxz2_q - TrkSxzW'(prod_q);
-        StepTt1 + StepW'(1): sxx1_q <= sxx1_q - TrkSxxW'(prod_q);
-        StepTt2 + StepW'(1): sxx2_q <= sxx2_q - TrkSxxW'(prod_q);
+        StepTz1 + StepW'(1): sxz1_q <= centred;
+        StepTz2 + StepW'(1): sxz2_q <= centred;
+        StepTt1 + StepW'(1): sxx1_q <= TrkSxxW'(centred);
+        StepTt2 + StepW'(1): sxx2_q <= TrkSxxW'(centred);
         default:             ;
       endcase
     end
@@ -292,16 +312,27 @@ module nyl_trk_est_fit
   // ===========================================================================
 
   logic signed [AccW-1:0] acc_q;
+  logic signed [AccW-1:0] acc_base;
+  logic signed [AccW-1:0] acc_term;
+  logic                   acc_load;
+
+  // One adder takes the four products, each at its own weight
+  always_comb begin
+    acc_base = acc_q;
+    acc_term = AccW'(prod_q);
+    case (step_q)
+      StepTnLo + StepW'(1): acc_base = '0;
+      StepTnHi + StepW'(1): acc_term = AccW'(prod_q) <<< NumLoW;
+      StepZdHi + StepW'(1): acc_term = AccW'(prod_q) <<< DenLoW;
+      default: ;
+    endcase
+  end
+
+  assign acc_load = busy_q & (step_q >= StepTnLo + StepW'(1)) & (step_q <= StepZdHi + StepW'(1));
 
   always_ff @(posedge clk) begin
-    if (busy_q) begin
-      case (step_q)
-        StepTnLo + StepW'(1): acc_q <= AccW'(prod_q);
-        StepTnHi + StepW'(1): acc_q <= acc_q + (AccW'(prod_q) <<< NumLoW);
-        StepZdLo + StepW'(1): acc_q <= acc_q + AccW'(prod_q);
-        StepZdHi + StepW'(1): acc_q <= acc_q + (AccW'(prod_q) <<< DenLoW);
-        default: ;
-      endcase
+    if (acc_load) begin
+      acc_q <= acc_base + acc_term;
     end
   end
 
