@@ -391,18 +391,15 @@ without a frame.
 ``s_axis_tready`` is driven from a flop. It is high in every cycle in which a
 frame is being counted or discarded. Between frames it is high while a job is
 offered and the engine can take a new page, and low while no job is offered or
-the offered job is aborted. It is also low between frames in the two cycles
-after the end of a job (the cycle of the beat or abort that ends its frame, or
-its take when it has no frame), while the last counts of that job are added.
-The engine counts one frame while the counts of the page before it wait for
-the estimator, which may still work on the page before that. When a frame
-ends while the counts of the previous page still wait, ``s_axis_tready`` stays
-low after its TLAST beat until the estimator takes the waiting page. The
-estimator's cycles per job are given in the Tracking Engine Algorithm
-Specification, so shorter frames can see ``s_axis_tready`` low for up to that
-many cycles per job. With frames of at least 16 columns sent back to back, at
-most two cycles between the TLAST beat of one frame and the first beat of the
-next have ``s_axis_tready`` low.
+the offered job is aborted. The counts of a page stay in the input unit until
+the estimator takes the page, and the next frame is taken while they wait only
+when the estimator is ready for them. When a frame ends while the estimator
+still works on the page before it, ``s_axis_tready`` stays low after its TLAST
+beat until the estimator takes the page of that frame. The estimator's cycles
+per job are given in the Tracking Engine Algorithm Specification, so shorter
+frames can see ``s_axis_tready`` low for up to that many cycles per job. With
+frames of at least 16 columns sent back to back, ``s_axis_tready`` is high in
+the cycle after the TLAST beat of one frame, so no cycle is lost between them.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.

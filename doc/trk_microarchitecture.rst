@@ -96,8 +96,12 @@ Signal                    Width   Driver             Meaning
 ``est_hist_page_ready``    1      ``nyl_trk_est``    The estimator takes the page when valid
 ========================  ======  =================  ==================================================
 
-``nyl_trk_hist`` sets the aborted flag of the waiting page in the abort cycle.
-A page taken in the abort cycle is aborted by ``nyl_trk_est``.
+``hist_est_page`` is formed from the count registers and an ended entry of
+``nyl_trk_hist`` (section 4), not from a register of its own.
+``est_hist_page_ready`` must stay high until a page is taken, because
+``nyl_trk_hist`` takes a new frame on it while a page waits. ``nyl_trk_hist``
+sets the aborted flag of the waiting page in the abort cycle. A page taken in
+the abort cycle is aborted by ``nyl_trk_est``.
 
 3.3 Completion
 --------------
@@ -163,12 +167,13 @@ the read port first.
 ``nyl_trk_hist`` counts each plane in the cycle its beat is taken and keeps
 no copy of a whole column. The decoded beat and planes 0 and 1 of the
 current column are held in three 256-bit registers, each loaded on its own
-beat, and a fourth register takes the input data in every cycle. Four
-256-lane popcounts work as two pairs. For a level j, one popcount of a pair
-counts the cells decoded 0 that read below the level (e10[j]) and the other
-the cells decoded 1 that read at or above it (e01[j]), both from one mask of
-the cells that read below the level. The levels are counted in the cycles
-given in the table below.
+beat. With the plane 2 beat, the plane 1 register is loaded with plane 1 and
+not plane 2, which is all that the cycle after plane 2 reads of the two
+planes. Four 256-lane popcounts work as two pairs. For a level j, one
+popcount of a pair counts the cells decoded 0 that read below the level
+(e10[j]) and the other the cells decoded 1 that read at or above it
+(e01[j]), both from one mask of the cells that read below the level. The
+levels are counted in the cycles given in the table below.
 
 =====================  =====================  =====================
 Cycle                  Pair A                 Pair B
@@ -185,13 +190,23 @@ therefore taken per cycle for every plane count. Levels that a job does not
 use are never issued, and n0 is added as 256 minus the n1 count of each
 column.
 
-A popcount sums groups of 16 lanes in its first stage and the 16 groups in
-its second, and its result is added in the next cycle. Every count has a
-16-bit register, and each popcount has one adder shared by the counts of its
-four cycles. A job's page is closed 3 cycles after the end of the job, when
-its last count has landed. Because ``s_axis_tready`` is low for two cycles
-after each job, the next job's first count is issued at least 4 cycles after
-the end and lands after the close.
+A popcount sums groups of 64 lanes into registers, and its four group sums
+are added to the count in the next cycle. Every count has a 16-bit register,
+and each popcount has one adder shared by the counts of its four cycles. A
+job's page is complete 2 cycles after the end of the job, when its last
+count has landed.
+
+The page has no register of its own. It is formed from the count registers
+and the job's ended entry, and the counts stay in place until the estimator
+takes the page. Each of the two ended entries takes the job fields when the
+job is taken and its flags when the job ends, and the counting logic keeps
+only the job's plane and column counts. A frame is taken when no page is
+held, or when one page is held and the estimator is ready and takes no page
+in that cycle. The estimator keeps its ready high until it takes a page, so
+the held page is taken in the cycle it completes or earlier. The next job's
+first count is issued with its plane 0 beat, at least 2 cycles after the end
+of the held job, and lands after that take. An aborted job taken without a
+frame has no counts and needs only a free entry.
 
 The counts of a page cover every plane taken, including those of an
 incomplete last column. Such a page ends INPUT_ERROR or ABORTED, and its

@@ -27,16 +27,11 @@ module nyl_trk_hist
 );
 
   // Cycles from the end of a job to the last add of its counts: the tail
-  // cycle after plane 2 and the two popcount stages
-  localparam int unsigned DrainCycles = 3;
+  // cycle after plane 2 and the popcount stage
+  localparam int unsigned DrainCycles = 2;
 
-  // Cycles of TREADY low after the end of a job, as given for the input
-  // timing
-  localparam int unsigned GapCycles = 2;
-  localparam int unsigned GapW = $clog2(GapCycles + 1);
-
-  // Pages between the end of their job and the estimator, and the most of
-  // them with which a new job is taken
+  // Ended jobs not yet taken by the estimator, and the most of them with
+  // which a new job is taken
   localparam int unsigned DrainDepth = 2;
   localparam int unsigned HeldW = 2;
   localparam int unsigned HeldTakeMax = 1;
@@ -70,10 +65,7 @@ module nyl_trk_hist
   logic                     aborted_take;
   logic                     take;
   logic                     take_aborted;
-  logic         [ GapW-1:0] gap_q;
-  logic         [ GapW-1:0] gap_d;
   logic         [HeldW-1:0] held_q;
-  logic         [HeldW-1:0] held_d;
 
   assign beat_accept = s_axis_tvalid && tready_q;
   assign frame_idle = frame_state_q == FrameIdle;
@@ -82,10 +74,10 @@ module nyl_trk_hist
   assign frame_take = first_beat && tag_match;
   assign unknown_start = first_beat && !tag_match;
 
-  // An aborted job offered between frames is taken without a frame, under
-  // the same spacing and page room as a frame
+  // An aborted job offered between frames is taken without a frame, when an
+  // ended entry is free
   assign aborted_take  = frame_idle && !beat_accept && regs_hist_offer_valid
-                      && regs_hist_offer.aborted && gap_q == '0 && held_q <= HeldW'(HeldTakeMax);
+                      && regs_hist_offer.aborted && held_q <= HeldW'(HeldTakeMax);
 
   assign take = frame_take || aborted_take;
   assign take_aborted = regs_hist_offer.aborted || regs_units_abort;
@@ -104,20 +96,24 @@ module nyl_trk_hist
   // Frame being counted
   // ===========================================================================
 
-  nyl_trk_job_t                  job_q;
-  logic         [TrkPlanesW-1:0] beat_index_q;
-  logic         [   TrkColW-1:0] column_q;
-  logic                          counting;
-  logic                          last_beat;
-  logic                          end_valid;
-  ended_job_t                    end_job;
+  // The job's other fields go to its ended entry at the take
+  logic [TrkPlanesW-1:0] planes_q;
+  logic [   TrkColW-1:0] cols_q;
+  logic [TrkPlanesW-1:0] beat_index_q;
+  logic [   TrkColW-1:0] column_q;
+  logic                  counting;
+  logic                  last_beat;
+  logic                  end_valid;
+  logic                  end_aborted;
+  logic                  end_input_error;
 
   assign counting  = frame_state_q == FrameCount;
-  assign last_beat = beat_index_q == job_q.planes && column_q == job_q.cols - TrkColW'(1);
+  assign last_beat = beat_index_q == planes_q && column_q == cols_q - TrkColW'(1);
 
   always_ff @(posedge clk) begin
     if (frame_take) begin
-      job_q <= regs_hist_offer.job;
+      planes_q <= regs_hist_offer.job.planes;
+      cols_q   <= regs_hist_offer.job.cols;
     end
   end
 
@@ -129,7 +125,7 @@ module nyl_trk_hist
       beat_index_q <= TrkPlanesW'(1);
       column_q     <= '0;
     end else if (counting && beat_accept) begin
-      if (beat_index_q == job_q.planes) begin
+      if (beat_index_q == planes_q) begin
         beat_index_q <= '0;
         column_q     <= column_q + TrkColW'(1);
       end else begin
@@ -140,28 +136,25 @@ module nyl_trk_hist
 
   // Frame state and job end
   always_comb begin
-    frame_state_d       = frame_state_q;
-    end_valid           = 1'b0;
-    end_job.job         = job_q;
-    end_job.aborted     = regs_units_abort;
-    end_job.input_error = 1'b0;
+    frame_state_d   = frame_state_q;
+    end_valid       = 1'b0;
+    end_aborted     = regs_units_abort;
+    end_input_error = 1'b0;
 
     unique case (frame_state_q)
       FrameIdle: begin
         if (aborted_take) begin
-          end_valid       = 1'b1;
-          end_job.job     = regs_hist_offer.job;
-          end_job.aborted = 1'b1;
+          end_valid   = 1'b1;
+          end_aborted = 1'b1;
         end else if (frame_take) begin
-          end_job.job = regs_hist_offer.job;
           if (take_aborted) begin
-            end_valid       = 1'b1;
-            end_job.aborted = 1'b1;
-            frame_state_d   = s_axis_tlast ? FrameIdle : FrameDiscard;
+            end_valid     = 1'b1;
+            end_aborted   = 1'b1;
+            frame_state_d = s_axis_tlast ? FrameIdle : FrameDiscard;
           end else if (s_axis_tlast) begin
             // A frame is at least two beats long
-            end_valid           = 1'b1;
-            end_job.input_error = 1'b1;
+            end_valid       = 1'b1;
+            end_input_error = 1'b1;
           end else begin
             frame_state_d = FrameCount;
           end
@@ -175,8 +168,8 @@ module nyl_trk_hist
           end_valid     = 1'b1;
           frame_state_d = beat_accept && s_axis_tlast ? FrameIdle : FrameDiscard;
         end else if (beat_accept && (last_beat || s_axis_tlast)) begin
-          end_valid           = 1'b1;
-          end_job.input_error = !(last_beat && s_axis_tlast);
+          end_valid       = 1'b1;
+          end_input_error = !(last_beat && s_axis_tlast);
           frame_state_d       = s_axis_tlast ? FrameIdle : FrameDiscard;
         end
       end
@@ -238,125 +231,106 @@ module nyl_trk_hist
   // Ended jobs
   // ===========================================================================
 
-  // A job's page is closed DrainCycles after its end, when its last count has
-  // landed. The next job's first count is issued with its plane 0 beat, at
-  // least GapCycles + 2 cycles after the end, and lands after the close.
+  // A job's page is complete DrainCycles after its end, when its last count
+  // has landed, and its counts stay in the accumulators until the estimator
+  // takes it. The next job's first count is issued with its plane 0 beat, at
+  // least 2 cycles after the end, and lands after that take.
   ended_job_t    [ DrainDepth-1:0] ended_q;
   logic                            ended_wr_q;
   logic                            ended_rd_q;
   logic          [      HeldW-1:0] ended_count_q;
+  logic          [      HeldW-1:0] ended_count_d;
+  logic          [      HeldW-1:0] drained_count_q;
   logic          [DrainCycles-1:0] drain_q;
-  logic                            close_wait_q;
   logic                            drain_done;
-  logic                            close_due;
-  logic                            page_free;
+  logic                            page_valid;
   logic                            page_take;
-  logic                            page_valid_q;
-  nyl_trk_page_t                   page_q;
 
+  // An entry takes its job at the take and its flags at the end. The entry at
+  // the write pointer is free at a take, because a job is taken only while at
+  // most one page is held.
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < DrainDepth; entry++) begin
+      if (take && ended_wr_q == 1'(entry)) begin
+        ended_q[entry].job <= regs_hist_offer.job;
+      end
       if (end_valid && ended_wr_q == 1'(entry)) begin
-        ended_q[entry] <= end_job;
+        ended_q[entry].aborted     <= end_aborted;
+        ended_q[entry].input_error <= end_input_error;
       end else if (regs_units_abort) begin
         ended_q[entry].aborted <= 1'b1;
       end
     end
   end
 
+  assign ended_count_d = ended_count_q + HeldW'(end_valid) - HeldW'(page_take);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ended_wr_q    <= 1'b0;
-      ended_rd_q    <= 1'b0;
-      ended_count_q <= '0;
+      ended_wr_q      <= 1'b0;
+      ended_rd_q      <= 1'b0;
+      ended_count_q   <= '0;
+      drained_count_q <= '0;
+      drain_q         <= '0;
     end else begin
       if (end_valid) begin
         ended_wr_q <= !ended_wr_q;
       end
-      if (close) begin
+      if (page_take) begin
         ended_rd_q <= !ended_rd_q;
       end
-      ended_count_q <= ended_count_q + HeldW'(end_valid) - HeldW'(close);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_q      <= '0;
-      close_wait_q <= 1'b0;
-    end else begin
-      drain_q      <= {drain_q[DrainCycles-2:0], end_valid};
-      close_wait_q <= close_due && !page_free;
+      ended_count_q   <= ended_count_d;
+      drained_count_q <= drained_count_q + HeldW'(drain_done) - HeldW'(page_take);
+      drain_q         <= {drain_q[DrainCycles-2:0], end_valid};
     end
   end
 
   assign drain_done = drain_q[DrainCycles-1];
-  assign close_due  = drain_done || close_wait_q;
-  assign page_free  = !page_valid_q || est_hist_page_ready;
-  assign close      = close_due && page_free;
 
   // ===========================================================================
   // Page handoff
   // ===========================================================================
 
-  assign page_take  = page_valid_q && est_hist_page_ready;
+  // The page is the oldest ended job with the accumulator sums, which hold
+  // still while it waits. It is valid from the cycle its last count lands.
+  assign page_valid = drained_count_q != '0 || drain_done;
+  assign page_take  = page_valid && est_hist_page_ready;
+  assign close      = page_take;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      page_valid_q <= 1'b0;
-    end else if (close) begin
-      page_valid_q <= 1'b1;
-    end else if (page_take) begin
-      page_valid_q <= 1'b0;
-    end
+  always_comb begin
+    hist_est_page.job         = ended_q[ended_rd_q].job;
+    hist_est_page.aborted     = ended_q[ended_rd_q].aborted;
+    hist_est_page.input_error = ended_q[ended_rd_q].input_error;
+    hist_est_page.n0          = count_n0;
+    hist_est_page.n1          = count_n1;
+    hist_est_page.e10         = count_e10;
+    hist_est_page.e01         = count_e01;
   end
 
-  always_ff @(posedge clk) begin
-    if (close) begin
-      page_q.job         <= ended_q[ended_rd_q].job;
-      page_q.aborted     <= ended_q[ended_rd_q].aborted || regs_units_abort;
-      page_q.input_error <= ended_q[ended_rd_q].input_error;
-      page_q.n0          <= count_n0;
-      page_q.n1          <= count_n1;
-      page_q.e10         <= count_e10;
-      page_q.e01         <= count_e01;
-    end else if (regs_units_abort) begin
-      page_q.aborted <= 1'b1;
-    end
-  end
-
-  assign hist_est_page_valid = page_valid_q;
-  assign hist_est_page = page_q;
+  assign hist_est_page_valid = page_valid;
 
   // ===========================================================================
   // Input ready
   // ===========================================================================
 
-  // Pages held between their job's end and the estimator. A new job is taken
-  // only while at most one is held, so a closing page always finds the page
-  // register free or about to be freed.
-  assign held_q = ended_count_q + HeldW'(page_valid_q);
-  assign held_d = ended_count_q + HeldW'(end_valid) - HeldW'(close)
-                + HeldW'(close || page_valid_q && !page_take);
+  // A frame is taken with no page held, or with one held while the estimator
+  // is ready and takes nothing else, so that the held page leaves the
+  // accumulators before the new job's first count lands. The estimator keeps
+  // its ready up until it takes a page. An aborted job has no counts and
+  // needs only a free entry.
+  logic frame_room_d;
 
-  always_comb begin
-    gap_d = '0;
-    if (end_valid) begin
-      gap_d = GapW'(GapCycles);
-    end else if (gap_q != '0) begin
-      gap_d = gap_q - GapW'(1);
-    end
-  end
+  assign frame_room_d = ended_count_d == '0
+                     || ended_count_d == HeldW'(1) && est_hist_page_ready && !page_take;
+  assign held_q = ended_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q    <= '0;
       tready_q <= 1'b0;
     end else begin
-      gap_q <= gap_d;
       tready_q <= frame_state_d != FrameIdle
                || regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort
-                  && gap_d == '0 && held_d <= HeldW'(HeldTakeMax);
+                  && frame_room_d;
     end
   end
 

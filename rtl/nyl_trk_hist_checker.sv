@@ -29,7 +29,7 @@ module nyl_trk_hist_checker
     input logic           [TrkPlanesW-1:0] job_planes,
     input logic                            end_valid,
     input logic                            drain_done,
-    input logic                            close_wait_q,
+    input logic           [           1:0] drained_count_q,
     input logic                            close,
     input logic           [           1:0] ended_count_q
 );
@@ -291,10 +291,22 @@ module nyl_trk_hist_checker
       |-> 17'(hist_est_page.n0) + 17'(hist_est_page.n1) == page_cells)
   else $error("complete page does not count every cell");
 
-  a_close_single :
+  a_drained_ended :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    !(drain_done && close_wait_q))
-  else $error("page closed while an earlier one still waits");
+    drained_count_q <= ended_count_q && !(drain_done && drained_count_q == ended_count_q))
+  else $error("page complete without an ended job");
+
+  // The held page leaves the accumulators before the next job counts only
+  // because the estimator keeps its ready up until it takes a page
+  a_ready_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    est_hist_page_ready && !hist_est_page_valid |=> est_hist_page_ready)
+  else $error("estimator dropped its ready without taking a page");
+
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    hist_regs_offer_take |-> ended_count_q < 2'd2)
+  else $error("job taken with no free ended entry");
 
   a_ended_room :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
@@ -317,16 +329,9 @@ module nyl_trk_hist_checker
   assign offer_open = regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort;
 
   a_frame_gap :
-  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q) $past(
-      long_end, 3
-  ) && $past(
-      offer_open, 3
-  ) && $past(
-      offer_open, 2
-  ) && $past(
-      offer_open
-  ) |-> s_axis_tready)
-  else $error("more than two TREADY-low cycles between long frames");
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    long_end && offer_open |=> s_axis_tready)
+  else $error("TREADY low after the TLAST of a long frame");
 
   // ===========================================================================
   // Cover
@@ -334,7 +339,7 @@ module nyl_trk_hist_checker
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q) $past(
-      long_end, 3
+      long_end
   ) && first_beat && hist_regs_offer_take);
 
   c_abort_counting :
@@ -349,8 +354,9 @@ module nyl_trk_hist_checker
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     hist_regs_offer_take && !beat_accept);
 
-  c_close_waits :
-  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q) close && close_wait_q);
+  c_page_waits :
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    hist_est_page_valid && !est_hist_page_ready && s_axis_tvalid && frame_idle);
 
   c_page_abort :
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
@@ -378,10 +384,10 @@ bind nyl_trk_hist nyl_trk_hist_checker u_hist_checker (
     .frame_idle           (frame_idle),
     .count_beat_valid     (count_beat_valid),
     .count_beat_index     (count_beat_index),
-    .job_planes           (job_q.planes),
+    .job_planes           (planes_q),
     .end_valid            (end_valid),
     .drain_done           (drain_done),
-    .close_wait_q         (close_wait_q),
+    .drained_count_q      (drained_count_q),
     .close                (close),
     .ended_count_q        (ended_count_q)
 );

@@ -70,9 +70,10 @@ module nyl_trk_hist_count
   lanes_t decoded_q;
   lanes_t plane0_q;
   lanes_t plane1_q;
-  lanes_t beat_q;
   logic   tail_q;
 
+  // Plane 2 is not kept. With its beat, plane1_q takes plane 1 and not plane
+  // 2, which is all that the tail cycle reads of planes 1 and 2.
   always_ff @(posedge clk) begin
     if (hist_count_beat_valid && hist_count_beat_index == 2'd0) begin
       decoded_q <= hist_count_beat_data;
@@ -82,12 +83,9 @@ module nyl_trk_hist_count
     end
     if (hist_count_beat_valid && hist_count_beat_index == 2'd2) begin
       plane1_q <= hist_count_beat_data;
+    end else if (hist_count_beat_valid && hist_count_beat_index == 2'd3) begin
+      plane1_q <= plane1_q & ~hist_count_beat_data;
     end
-  end
-
-  // The tail cycle reads plane 2 from here, one cycle after its beat
-  always_ff @(posedge clk) begin
-    beat_q <= hist_count_beat_data;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,7 +122,6 @@ module nyl_trk_hist_count
   // Pair A counts a level below 3 with mask plane0 & ~upper, pair B the
   // level above it with mask plane0 | upper. With plane 0 itself, pair A
   // takes an empty mask, so that its above unit counts n1.
-  lanes_t latest;
   lanes_t plane0;
   lanes_t upper;
   lanes_t mask_a;
@@ -132,7 +129,6 @@ module nyl_trk_hist_count
   logic   upper_set;
   logic   upper_plane1;
 
-  assign latest = tail_q ? beat_q : hist_count_beat_data;
   assign plane0 = select_plane0 ? hist_count_beat_data : plane0_q;
   assign upper_set = select_plane1 || select_plane2;
   assign upper_plane1 = select_plane2 || tail_q;
@@ -140,7 +136,7 @@ module nyl_trk_hist_count
   for (genvar lane = 0; lane < TrkLanes; lane++) begin : gen_lane
     // Plane 1 for levels 1 and 5, plane 1 or 2 for levels 0 and 6, plane 1
     // and not plane 2 for levels 2 and 4
-    assign upper[lane]  = latest[lane] ? upper_set : plane1_q[lane] && upper_plane1;
+    assign upper[lane]  = hist_count_beat_data[lane] && upper_set || plane1_q[lane] && upper_plane1;
     assign mask_a[lane] = plane0_q[lane] && !(upper[lane] || select_plane0);
     assign mask_b[lane] = plane0[lane] || upper[lane];
   end
@@ -156,13 +152,9 @@ module nyl_trk_hist_count
   // Popcounts
   // ===========================================================================
 
-  localparam int unsigned PopStages = 2;
-
-  logic [     PopW-1:0]             pop_count     [Units];
-  logic [PopStages-1:0]             phase_valid_q;
-  logic [PopStages-1:0][PhaseW-1:0] phase_q;
-  logic                             pop_valid;
-  logic [   PhaseW-1:0]             pop_phase;
+  logic [  PopW-1:0] pop_count[Units];
+  logic               pop_valid;
+  logic [PhaseW-1:0] pop_phase;
 
   for (genvar unit = 0; unit < Units; unit++) begin : gen_popcount
     nyl_trk_hist_pop #(
@@ -175,28 +167,20 @@ module nyl_trk_hist_count
     );
   end
 
-  // Phase of each popcount result, alongside the popcount stages
+  // Phase of each popcount result, beside the popcount's register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_valid_q <= '0;
+      pop_valid <= 1'b0;
     end else begin
-      phase_valid_q <= {phase_valid_q[PopStages-2:0], issue_valid};
+      pop_valid <= issue_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      phase_q[0] <= issue_phase;
-    end
-    for (int unsigned stage = 1; stage < PopStages; stage++) begin
-      if (phase_valid_q[stage-1]) begin
-        phase_q[stage] <= phase_q[stage-1];
-      end
+      pop_phase <= issue_phase;
     end
   end
-
-  assign pop_valid = phase_valid_q[PopStages-1];
-  assign pop_phase = phase_q[PopStages-1];
 
   // ===========================================================================
   // Accumulators

@@ -1,6 +1,6 @@
 // =============================================================================
 // nyl_trk_hist_pop.sv
-// Two-stage population count of the input unit
+// Registered population count of the input unit
 // =============================================================================
 
 module nyl_trk_hist_pop #(
@@ -19,7 +19,7 @@ module nyl_trk_hist_pop #(
   // Each group is summed as one chain of single-bit adds, which synthesis
   // maps to a full-adder compression tree. The flops take every cycle,
   // because validity travels beside them.
-  localparam int unsigned GroupBits = 16;
+  localparam int unsigned GroupBits = 64;
   localparam int unsigned Groups = Width / GroupBits;
   localparam int unsigned GroupW = $clog2(GroupBits + 1);
 
@@ -49,17 +49,12 @@ module nyl_trk_hist_pop #(
   // Total
   // ===========================================================================
 
-  logic [CountW-1:0] total_s1;
-
+  // The total goes to the accumulators without a flop of its own
   always_comb begin
-    total_s1 = '0;
+    out_count = '0;
     for (int unsigned group = 0; group < Groups; group++) begin
-      total_s1 = total_s1 + CountW'(group_s1[group]);
+      out_count = out_count + CountW'(group_s1[group]);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    out_count <= total_s1;
   end
 
 endmodule
