@@ -211,3 +211,41 @@ frame has no counts and needs only a free entry.
 The counts of a page cover every plane taken, including those of an
 incomplete last column. Such a page ends INPUT_ERROR or ABORTED, and its
 completion record carries no counts.
+
+5. Synthesis
+============
+
+``make synth-trk`` synthesizes the whole engine, flattened, at 2,604 ps for
+ASAP7. On commit ``de62266`` it counts 36,748 cells, under the 40,000 that a
+whole layout may take, with a worst setup slack of +703.0 ps at WC and
++1,291.2 ps at BC before placement. The worst WC path runs from
+``s_axis_tdata`` through the lane masks to a group sum register of a
+popcount.
+
+The cells and flops of each unit are given in the table below. They come
+from the same flow with the hierarchy kept (``SYNTH_HIERARCHICAL=1``), on
+commit ``471a5f6`` and on commit ``de62266``. Logic is not optimized across
+kept modules, so the totals are above the flattened count. ``nyl_trk_regs``
+did not change, and its two figures show the spread of the mapping between
+runs.
+
+=====================================  ========  ========  ========  ========
+Unit                                   Cells     Flops     Cells     Flops
+                                       471a5f6   471a5f6   de62266   de62266
+=====================================  ========  ========  ========  ========
+``nyl_trk_regs``                         9,707     1,787     9,391     1,787
+``nyl_trk_hist`` without its counts      2,639       652     1,061       219
+``nyl_trk_hist_count``                  14,578     1,643    13,290     1,140
+``nyl_trk_est`` without its parts        3,116       486     3,116       486
+``nyl_trk_est_side``                     3,647       291     3,633       291
+``nyl_trk_est_fit``                      7,407       354     7,481       354
+``nyl_trk_ctx`` without its table        2,266       420     2,266       420
+Context table wrapper (2 macros)           377         1       377         1
+Top level and reset synchronizer             5         2         5         2
+Total                                   43,742     5,636    40,620     4,700
+=====================================  ========  ========  ========  ========
+
+Each of the four popcounts of ``nyl_trk_hist_count``, synthesized alone with
+Yosys and ABC against the same libraries, takes 1,023 cells with 28 flops,
+against 1,227 cells with 89 flops with two register stages and groups of 16
+lanes.

@@ -245,12 +245,12 @@ record and context word of `make test-trk`.
 | Pages of all ones and all zeros at the optimum, hard and three-plane reads, contexts within 0.1 sigma on all 12 pages | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, three-plane reads | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, hard reads | 80 % (worst 0.165 sigma) | 100 % | `make trk-measure` |
-| Input cycles lost between back-to-back frames of 16 columns | 2 | at most 2 | `make test-trk` (`throughput`) |
-| Record latency from the frame's TLAST beat, with room in the completion queue | 46 to 54 cycles | at most 100 | `make test-trk` (`latency`) |
+| Input cycles lost between back-to-back frames of 16 columns | 0 | at most 2 | `make test-trk` (`throughput`) |
+| Record latency from the frame's TLAST beat, with room in the completion queue, `CPL_HEAD0` read every 4 cycles | at most 46 cycles | at most 100 | `make test-trk` (`latency`) |
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
-| Synthesis at 2,604 ps, worst setup slack WC and BC | +683.4 ps, +1,275.1 ps | at least 0 | `make synth-trk` |
-| Cells after synthesis | 41,010 | under 40,000 | `make synth-trk` |
+| Synthesis at 2,604 ps, worst setup slack WC and BC | +703.0 ps, +1,291.2 ps | at least 0 | `make synth-trk` |
+| Cells after synthesis | 36,748 | under 40,000 | `make synth-trk` |
 
 ## Known issues
 
@@ -276,7 +276,7 @@ fails, or a weakness found in review, with its reason.
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
-| Tracking engine above the layout cell limit | `make synth-trk` counts 41,010 cells against the 40,000 that a whole layout may take, so `make pnr-trk` stops at its cell check and the engine has not been laid out, whole or by units. The first sources counted 53,430. Two changes removed about 12,400 cells: the estimator takes its sides one per cycle through one log unit and one multiplier and divides one quotient bit per cycle (a three-plane job now takes 43 cycles instead of 40), and the input unit counts each plane as it arrives with two pairs of popcounts, without column snapshot registers. Timing passes at both corners. The input unit's two-cycle TREADY gap after each job, which its counts no longer need, the popcount output registers and the job queue's flops are the next candidates. |
+| Tracking engine not laid out | `make synth-trk` on commit `de62266` counts 36,748 cells, under the 40,000 that a whole layout may take, with worst setup slack of +703.0 ps at WC and +1,291.2 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register (a page now waits in the count registers), its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,262 more. The job queue's flops are unchanged. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
 | Tracking engine coverage and mutants not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches, and no mutants have been drawn on its units. |
 | Tracking engine netlist runs only in Icarus | `make gls-trk` runs the synthesized netlist from unknown values in Icarus through reset, register reads and one hard-read job, which passes, but its Verilator run under the engine's testbench does not build, because the testbench reads internal signals and the table's fault hook, which a netlist does not have. `make gls-trk` therefore fails. |
