@@ -19,7 +19,7 @@ Unit              Owns                                            Talks to
 ================  ==============================================  =========================================
 ``nyl_trk_regs``  APB registers, job queue (8), completion        APB, ``nyl_trk_hist`` (offer, abort,
                   queue (8), abort, interrupt, context command    unknown frames), ``nyl_trk_est``
-                  registers                                       (reserve, record, abort),
+                  registers, with ``nyl_trk_queue``               (reserve, record, abort),
                                                                   ``nyl_trk_ctx`` (context commands)
 ``nyl_trk_hist``  Frame matching, plane registers, per-level      ``s_axis``, ``nyl_trk_regs``,
                   counts, the waiting page                        ``nyl_trk_est`` (page)
@@ -30,12 +30,19 @@ Unit              Owns                                            Talks to
                   held APB writes, lookup pipeline
 ================  ==============================================  =========================================
 
-The job queue of ``nyl_trk_regs`` holds every outstanding job, from its
-submit to the push of its completion record, with three pointers: the next
-free entry, the offered job and the oldest job. A job leaves the queue when
-its record is pushed, so the queue also gives the outstanding tags for the
-``SUBMIT_TAG`` check. ``nyl_trk_est`` takes job fields only from the page that
-``nyl_trk_hist`` hands it.
+``nyl_trk_regs`` decodes APB, runs its phases, and holds the abort, the
+error status, the interrupt, the context command registers and the read data.
+It holds ``nyl_trk_queue`` (instance ``u_queue``), which owns the staged job
+fields, the submit checks, the job queue and the completion queue, and drives
+the offer to ``nyl_trk_hist`` and the room to ``nyl_trk_est``. Each module has
+its own bound checker.
+
+The job queue holds every outstanding job, from its submit to the push of
+its completion record, with three pointers: the next free entry, the offered
+job and the oldest job. A job leaves the queue when its record is pushed, so
+the queue also gives the outstanding tags for the ``SUBMIT_TAG`` check.
+``nyl_trk_est`` takes job fields only from the page that ``nyl_trk_hist``
+hands it.
 
 The context valid flags sit in ``nyl_trk_ctx`` beside the table rather than
 in the register unit, because the lookup and the estimator read a flag in the

@@ -428,11 +428,11 @@ Cover point             Event
 ================
 
 Two units are proven with SymbiYosys at the engine's own sizes, which are
-already small: ``nyl_trk_regs`` with job and completion queues of 8 entries,
-and ``nyl_trk_ctx`` with the full table of 256 contexts. Each harness in
-``dv/trk/formal`` instantiates one unit with free inputs and constrains its
-neighbours only by the contract of the microarchitecture specification,
-section 3. It follows one tag or one context, chosen by a free input that is
+already small: ``nyl_trk_regs`` with the job and completion queues of 8
+entries of its ``nyl_trk_queue``, and ``nyl_trk_ctx`` with the full table of
+256 contexts. Each harness in ``dv/trk/formal`` instantiates one unit with
+free inputs and constrains its neighbours only by the contract of the
+microarchitecture specification, section 3. It follows one tag or one context, chosen by a free input that is
 held for the whole trace, so every tag or context is covered. Reset may be
 asserted in any cycle after the first. ``formal-trk_ctx_data`` replaces the
 table with a stand-in that stores only the tracked context's word and
@@ -497,7 +497,7 @@ Target                          Unit                    Property                
 --------------
 
 The properties and the checker assertions that carry them in simulation are
-given in the table below. The register checker follows the next job
+given in the table below. The queue checker follows the next job
 accepted instead of a fixed tag, and the context checker states the held
 write rules for every context at once.
 

@@ -7,6 +7,7 @@ nyl_rst_sync.sv
 nyl_ram_parity.sv
 nyl_ram_1r1w.sv
 nyl_trk_tables.sv
+nyl_trk_queue.sv
 nyl_trk_regs.sv
 nyl_trk_hist_pop.sv
 nyl_trk_hist_count.sv

@@ -4,6 +4,7 @@
 // =============================================================================
 nyl_ram_1r1w_checker.sv
 nyl_trk_regs_checker.sv
+nyl_trk_queue_checker.sv
 nyl_trk_hist_count_checker.sv
 nyl_trk_hist_checker.sv
 nyl_trk_est_checker.sv

@@ -1,6 +1,6 @@
 // =============================================================================
 // nyl_trk_regs.sv
-// Tracking engine registers, job and completion queues
+// Tracking engine registers, interrupt and context commands
 // =============================================================================
 
 module nyl_trk_regs
@@ -51,22 +51,6 @@ module nyl_trk_regs
     logic [2:0]         reserved_1;
     logic [TrkCtxW:0]   contexts;
   } capability_reg_t;
-
-  typedef struct packed {
-    logic [7:0]            reserved_4;
-    logic [TrkColW-1:0]    cols;
-    logic [2:0]            reserved_3;
-    logic                  update;
-    logic [1:0]            reserved_2;
-    logic [TrkPlanesW-1:0] planes;
-    logic [TrkCtxW-1:0]    ctx;
-  } job_cfg_reg_t;
-
-  typedef struct packed {
-    logic [15:0]           reserved;
-    logic [TrkMinErrW-1:0] min_err;
-    nyl_trk_dac_t          read_offset;
-  } job_level_reg_t;
 
   typedef struct packed {
     logic [7:0]         reserved;
@@ -120,7 +104,6 @@ module nyl_trk_regs
 
   localparam int unsigned CtxHighW = TrkCtxWordW - TrkCtxLowW;
   localparam logic [TrkQueueCntW-1:0] JobFull = TrkQueueCntW'(TrkJobDepth);
-  localparam logic [TrkQueueCntW-1:0] CplFull = TrkQueueCntW'(TrkCplDepth);
 
   // ===========================================================================
   // Address decode
@@ -255,279 +238,68 @@ module nyl_trk_regs
   assign write_ctx_wdata1 = reg_write && apb_sel == SelCtxWdata1;
 
   // ===========================================================================
-  // Staged job
+  // Abort
   // ===========================================================================
-
-  job_cfg_reg_t   job_cfg_q;
-  job_level_reg_t job_level_q;
-  nyl_trk_soft_t  job_soft_q;
-  job_cfg_reg_t   job_cfg_write;
-  job_level_reg_t job_level_write;
-  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of the written word
-  job_soft_reg_t  job_soft_write;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    job_cfg_write            = job_cfg_reg_t'(pwdata);
-    job_cfg_write.reserved_4 = '0;
-    job_cfg_write.reserved_3 = '0;
-    job_cfg_write.reserved_2 = '0;
-    job_level_write          = job_level_reg_t'(pwdata);
-    job_level_write.reserved = '0;
-    job_soft_write           = job_soft_reg_t'(pwdata);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_cfg_q   <= '0;
-      job_level_q <= '0;
-      job_soft_q  <= '0;
-    end else begin
-      if (write_job_cfg) begin
-        job_cfg_q <= job_cfg_write;
-      end
-      if (write_job_level) begin
-        job_level_q <= job_level_write;
-      end
-      if (write_job_soft0) begin
-        job_soft_q[2:0] <= job_soft_write.offset;
-      end
-      if (write_job_soft1) begin
-        job_soft_q[5:3] <= job_soft_write.offset;
-      end
-    end
-  end
-
-  nyl_trk_job_t submit_job;
-
-  always_comb begin
-    submit_job.tag         = pwdata[TrkTagW-1:0];
-    submit_job.ctx         = job_cfg_q.ctx;
-    submit_job.planes      = job_cfg_q.planes;
-    submit_job.cols        = job_cfg_q.cols;
-    submit_job.update      = job_cfg_q.update;
-    submit_job.read_offset = job_level_q.read_offset;
-    submit_job.min_err     = job_level_q.min_err;
-    submit_job.soft_offset = job_soft_q;
-  end
-
-  // ===========================================================================
-  // Job queue
-  // ===========================================================================
-
-  // Entries from head to offer have been taken, entries from offer to tail
-  // are queued. Pointers carry a wrap bit.
-  nyl_trk_job_t                      job_q           [TrkJobDepth];
-  logic           [ TrkJobDepth-1:0] job_aborted_q;
-  logic           [TrkQueueCntW-1:0] job_head_q;
-  logic           [TrkQueueCntW-1:0] job_offer_q;
-  logic           [TrkQueueCntW-1:0] job_tail_q;
-  logic           [TrkQueueCntW-1:0] job_count;
-  logic           [TrkQueueCntW-1:0] job_queued;
-  logic           [TrkQueueCntW-1:0] job_offer_d;
-  logic           [TrkQueueCntW-1:0] job_tail_d;
-  logic           [ TrkJobDepth-1:0] job_outstanding;
-  logic           [ TrkJobDepth-1:0] job_untaken;
-  nyl_trk_job_t                      job_d           [TrkJobDepth];
-  logic           [ TrkJobDepth-1:0] job_aborted_d;
-  logic                              submit_ok;
-  logic                              job_take;
-  logic                              job_push;
-  logic                              abort_q;
-  logic                              setup_abort;
-  logic                              offer_valid_q;
-  nyl_trk_offer_t                    offer_q;
 
   // An abort with every strobe set has no refusal, so it is decoded in the
   // setup phase and its flop marks the first access cycle, the abort cycle
+  logic abort_q;
+  logic setup_abort;
+
   assign setup_abort = apb_start & pwrite & (apb_sel == SelAbort) & (pstrb == '1);
 
-  assign job_take = hist_regs_offer_take;
-  assign job_push = est_regs_cpl_valid;
-  assign job_count = job_tail_q - job_head_q;
-  assign job_queued = job_tail_q - job_offer_q;
-
-  // Distances from head and offer are taken modulo the depth before the
-  // compare
-  always_comb begin
-    for (int entry = 0; entry < TrkJobDepth; entry++) begin
-      logic [TrkQueueW-1:0] from_head;
-      logic [TrkQueueW-1:0] from_offer;
-      from_head              = TrkQueueW'(entry) - job_head_q[TrkQueueW-1:0];
-      from_offer             = TrkQueueW'(entry) - job_offer_q[TrkQueueW-1:0];
-      job_outstanding[entry] = {1'b0, from_head} < job_count;
-      job_untaken[entry]     = {1'b0, from_offer} < job_queued;
-    end
-  end
-
-  // The abort marks every job not yet taken, and a job taken in the abort
-  // cycle is marked by nyl_trk_hist
-  always_comb begin
-    for (int entry = 0; entry < TrkJobDepth; entry++) begin
-      job_d[entry]         = job_q[entry];
-      job_aborted_d[entry] = job_aborted_q[entry] | (abort_q & job_untaken[entry]);
-      if (submit_ok && job_tail_q[TrkQueueW-1:0] == TrkQueueW'(entry)) begin
-        job_d[entry]         = submit_job;
-        job_aborted_d[entry] = 1'b0;
-      end
-    end
-  end
-
-  assign job_offer_d = job_offer_q + TrkQueueCntW'(job_take);
-  assign job_tail_d  = job_tail_q + TrkQueueCntW'(submit_ok);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_head_q    <= '0;
-      job_offer_q   <= '0;
-      job_tail_q    <= '0;
-      job_aborted_q <= '0;
-      abort_q       <= 1'b0;
-      offer_valid_q <= 1'b0;
-      offer_q       <= '0;
+      abort_q <= 1'b0;
     end else begin
-      job_head_q      <= job_head_q + TrkQueueCntW'(job_push);
-      job_offer_q     <= job_offer_d;
-      job_tail_q      <= job_tail_d;
-      job_aborted_q   <= job_aborted_d;
-      abort_q         <= setup_abort;
-      offer_valid_q   <= job_offer_d != job_tail_d;
-      offer_q.job     <= job_d[job_offer_d[TrkQueueW-1:0]];
-      offer_q.aborted <= job_aborted_d[job_offer_d[TrkQueueW-1:0]];
+      abort_q <= setup_abort;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < TrkJobDepth; entry++) begin
-      if (submit_ok && job_tail_q[TrkQueueW-1:0] == TrkQueueW'(entry)) begin
-        job_q[entry] <= submit_job;
-      end
-    end
-  end
-
-  assign regs_hist_offer_valid = offer_valid_q;
-  assign regs_hist_offer       = offer_q;
-  assign regs_units_abort      = abort_q;
+  assign regs_units_abort = abort_q;
 
   // ===========================================================================
-  // Submit checks
+  // Staged job, job and completion queues
   // ===========================================================================
 
-  // A record pushed in the submit's cycle is seen first, so its job no longer
-  // counts as outstanding
-  logic         [TrkJobDepth-1:0] tag_match;
-  logic                           submit_full;
-  logic                           submit_tag;
-  logic                           submit_range;
-  logic                           levels_ascending;
-  nyl_trk_dac_t                   level_offset     [TrkLevels];
+  logic          [ TrkApbDataW-1:0] queue_regs_job_cfg;
+  logic          [ TrkApbDataW-1:0] queue_regs_job_level;
+  nyl_trk_soft_t                    queue_regs_job_soft;
+  logic          [   TrkNumErr-1:0] queue_regs_submit_error;
+  logic                             queue_regs_pop_empty;
+  logic          [TrkQueueCntW-1:0] queue_regs_job_count;
+  logic          [TrkQueueCntW-1:0] queue_regs_cpl_count;
+  logic          [TrkQueueCntW-1:0] queue_regs_cpl_count_next;
+  nyl_trk_cpl_t                     queue_regs_cpl_head;
 
-  always_comb begin
-    for (int entry = 0; entry < TrkJobDepth; entry++) begin
-      tag_match[entry] = job_outstanding[entry] && job_q[entry].tag == pwdata[TrkTagW-1:0] &&
-          !(job_push && job_head_q[TrkQueueW-1:0] == TrkQueueW'(entry));
-    end
-  end
-
-  // Level offsets from level 0 up, with the hard level at zero
-  always_comb begin
-    for (int level = 0; level < TrkLevels; level++) begin
-      if (level < TrkHardLevel) begin
-        level_offset[level] = job_soft_q[level];
-      end else if (level == TrkHardLevel) begin
-        level_offset[level] = '0;
-      end else begin
-        level_offset[level] = job_soft_q[level-1];
-      end
-    end
-  end
-
-  always_comb begin
-    case (job_cfg_q.planes)
-      2'd2:
-      levels_ascending = level_offset[1] < level_offset[3] && level_offset[3] < level_offset[5];
-      2'd3: begin
-        levels_ascending = 1'b1;
-        for (int level = 1; level < TrkLevels; level++) begin
-          if (level_offset[level-1] >= level_offset[level]) begin
-            levels_ascending = 1'b0;
-          end
-        end
-      end
-      default: levels_ascending = 1'b1;
-    endcase
-  end
-
-  assign submit_full = job_count == JobFull && !job_push;
-  assign submit_tag = |tag_match;
-  assign submit_range = job_cfg_q.planes == '0 || job_cfg_q.cols == '0 ||
-      job_cfg_q.cols > TrkColW'(TrkMaxCols) || job_level_q.min_err == '0 || !levels_ascending;
-
-  logic [TrkNumErr-1:0] submit_error;
-
-  // First refusal in table order
-  always_comb begin
-    submit_error = '0;
-    if (write_submit) begin
-      if (submit_full) begin
-        submit_error[TrkErrSubmitFull] = 1'b1;
-      end else if (submit_tag) begin
-        submit_error[TrkErrSubmitTag] = 1'b1;
-      end else if (submit_range) begin
-        submit_error[TrkErrSubmitRange] = 1'b1;
-      end
-    end
-  end
-
-  assign submit_ok = write_submit & ~|submit_error;
-
-  // ===========================================================================
-  // Completion queue
-  // ===========================================================================
-
-  nyl_trk_cpl_t                    cpl_q          [TrkCplDepth];
-  logic         [   TrkQueueW-1:0] cpl_read_q;
-  logic         [   TrkQueueW-1:0] cpl_write_q;
-  logic         [TrkQueueCntW-1:0] cpl_count_q;
-  logic         [TrkQueueCntW-1:0] cpl_count_d;
-  logic         [TrkQueueCntW-1:0] cpl_reserved_q;
-  logic         [TrkQueueCntW-1:0] cpl_reserved_d;
-  logic                            cpl_room_q;
-  logic                            pop_empty;
-  logic                            pop_ok;
-  nyl_trk_cpl_t                    cpl_head;
-
-  assign pop_empty = write_pop & (cpl_count_q == '0);
-  assign pop_ok = write_pop & ~pop_empty;
-
-  assign cpl_count_d = cpl_count_q + TrkQueueCntW'(job_push) - TrkQueueCntW'(pop_ok);
-  assign cpl_reserved_d = cpl_reserved_q + TrkQueueCntW'(est_regs_cpl_reserve) -
-      TrkQueueCntW'(job_push);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_read_q     <= '0;
-      cpl_write_q    <= '0;
-      cpl_count_q    <= '0;
-      cpl_reserved_q <= '0;
-      cpl_room_q     <= 1'b1;
-    end else begin
-      cpl_read_q     <= cpl_read_q + TrkQueueW'(pop_ok);
-      cpl_write_q    <= cpl_write_q + TrkQueueW'(job_push);
-      cpl_count_q    <= cpl_count_d;
-      cpl_reserved_q <= cpl_reserved_d;
-      cpl_room_q     <= cpl_count_d + cpl_reserved_d < CplFull;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_push) begin
-      cpl_q[cpl_write_q] <= est_regs_cpl;
-    end
-  end
-
-  assign cpl_head          = cpl_q[cpl_read_q];
-  assign regs_est_cpl_room = cpl_room_q;
+  nyl_trk_queue u_queue (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_queue_wdata         (pwdata),
+      .regs_queue_cfg_write     (write_job_cfg),
+      .regs_queue_level_write   (write_job_level),
+      .regs_queue_soft0_write   (write_job_soft0),
+      .regs_queue_soft1_write   (write_job_soft1),
+      .regs_queue_submit        (write_submit),
+      .regs_queue_pop           (write_pop),
+      .regs_queue_abort         (abort_q),
+      .queue_regs_job_cfg       (queue_regs_job_cfg),
+      .queue_regs_job_level     (queue_regs_job_level),
+      .queue_regs_job_soft      (queue_regs_job_soft),
+      .queue_regs_submit_error  (queue_regs_submit_error),
+      .queue_regs_pop_empty     (queue_regs_pop_empty),
+      .queue_regs_job_count     (queue_regs_job_count),
+      .queue_regs_cpl_count     (queue_regs_cpl_count),
+      .queue_regs_cpl_count_next(queue_regs_cpl_count_next),
+      .queue_regs_cpl_head      (queue_regs_cpl_head),
+      .regs_hist_offer_valid    (regs_hist_offer_valid),
+      .regs_hist_offer          (regs_hist_offer),
+      .hist_regs_offer_take     (hist_regs_offer_take),
+      .regs_est_cpl_room        (regs_est_cpl_room),
+      .est_regs_cpl_reserve     (est_regs_cpl_reserve),
+      .est_regs_cpl_valid       (est_regs_cpl_valid),
+      .est_regs_cpl             (est_regs_cpl)
+  );
 
   // ===========================================================================
   // Context commands
@@ -607,10 +379,10 @@ module nyl_trk_regs
   logic                 irq_q;
 
   always_comb begin
-    err_set                     = submit_error;
+    err_set                     = queue_regs_submit_error;
     err_set[TrkErrBadAccess]    = bad_access;
     err_set[TrkErrUnknownFrame] = hist_regs_unknown;
-    err_set[TrkErrPopEmpty]     = pop_empty;
+    err_set[TrkErrPopEmpty]     = queue_regs_pop_empty;
     err_set[TrkErrCtxBusy]      = ctx_cmd_refused;
   end
 
@@ -621,10 +393,10 @@ module nyl_trk_regs
 
   always_comb begin
     irq_status                   = '0;
-    irq_status[TrkIrqCplReady]   = cpl_count_q != '0;
+    irq_status[TrkIrqCplReady]   = queue_regs_cpl_count != '0;
     irq_status[TrkIrqError]      = |err_q;
     irq_status_d                 = '0;
-    irq_status_d[TrkIrqCplReady] = cpl_count_d != '0;
+    irq_status_d[TrkIrqCplReady] = queue_regs_cpl_count_next != '0;
     irq_status_d[TrkIrqError]    = |err_d;
   end
 
@@ -643,7 +415,7 @@ module nyl_trk_regs
   end
 
   assign irq = irq_q;
-  assign apb_error = bad_access | (|submit_error) | pop_empty | ctx_cmd_refused;
+  assign apb_error = bad_access | (|queue_regs_submit_error) | queue_regs_pop_empty | ctx_cmd_refused;
 
   // ===========================================================================
   // Read data
@@ -669,24 +441,24 @@ module nyl_trk_regs
     capability.cols        = TrkColW'(TrkMaxCols);
 
     queue_status           = '0;
-    queue_status.job_count = job_count;
-    queue_status.cpl_count = cpl_count_q;
-    queue_status.job_full  = job_count == JobFull;
-    queue_status.cpl_empty = cpl_count_q == '0;
+    queue_status.job_count = queue_regs_job_count;
+    queue_status.cpl_count = queue_regs_cpl_count;
+    queue_status.job_full  = queue_regs_job_count == JobFull;
+    queue_status.cpl_empty = queue_regs_cpl_count == '0;
 
     // Every head register reads zero while the queue is empty
     cpl_head0              = '0;
     cpl_head1              = '0;
     cpl_head2              = '0;
-    if (cpl_count_q != '0) begin
+    if (queue_regs_cpl_count != '0) begin
       cpl_head0.valid    = 1'b1;
-      cpl_head0.status   = cpl_head.status;
-      cpl_head0.ctx      = cpl_head.ctx;
-      cpl_head0.tag      = cpl_head.tag;
-      cpl_head1.e01      = cpl_head.e01;
-      cpl_head1.e10      = cpl_head.e10;
-      cpl_head2.offset   = cpl_head.offset;
-      cpl_head2.estimate = cpl_head.estimate;
+      cpl_head0.status   = queue_regs_cpl_head.status;
+      cpl_head0.ctx      = queue_regs_cpl_head.ctx;
+      cpl_head0.tag      = queue_regs_cpl_head.tag;
+      cpl_head1.e01      = queue_regs_cpl_head.e01;
+      cpl_head1.e10      = queue_regs_cpl_head.e10;
+      cpl_head2.offset   = queue_regs_cpl_head.offset;
+      cpl_head2.estimate = queue_regs_cpl_head.estimate;
     end
 
     ctx_status            = '0;
@@ -696,9 +468,9 @@ module nyl_trk_regs
     ctx_status.busy       = ctx_busy_q;
 
     job_soft0_read        = '0;
-    job_soft0_read.offset = job_soft_q[2:0];
+    job_soft0_read.offset = queue_regs_job_soft[2:0];
     job_soft1_read        = '0;
-    job_soft1_read.offset = job_soft_q[5:3];
+    job_soft1_read.offset = queue_regs_job_soft[5:3];
   end
 
   // Write-action registers read as zero
@@ -707,8 +479,8 @@ module nyl_trk_regs
     case (apb_sel)
       SelId:          read_data = TrkIdValue;
       SelCapability:  read_data = capability;
-      SelJobCfg:      read_data = job_cfg_q;
-      SelJobLevel:    read_data = job_level_q;
+      SelJobCfg:      read_data = queue_regs_job_cfg;
+      SelJobLevel:    read_data = queue_regs_job_level;
       SelJobSoft0:    read_data = job_soft0_read;
       SelJobSoft1:    read_data = job_soft1_read;
       SelQueueStatus: read_data = queue_status;

@@ -1,6 +1,6 @@
 // =============================================================================
 // nyl_trk_regs_checker.sv
-// Assertions for the tracking engine registers and queues
+// Assertions for the tracking engine registers
 // =============================================================================
 
 module nyl_trk_regs_checker
@@ -20,14 +20,8 @@ module nyl_trk_regs_checker
     input logic                                 irq,
     // Unit ports
     input logic                                 regs_hist_offer_valid,
-    input nyl_trk_offer_t                       regs_hist_offer,
-    input logic                                 hist_regs_offer_take,
     input logic                                 regs_units_abort,
     input logic                                 regs_est_cpl_room,
-    input logic                                 est_regs_cpl_reserve,
-    input logic                                 est_regs_cpl_valid,
-    input logic             [      TrkTagW-1:0] est_regs_cpl_tag,
-    input logic             [      TrkCtxW-1:0] est_regs_cpl_ctx,
     input logic                                 regs_ctx_cmd_valid,
     input nyl_trk_ctx_cmd_t                     regs_ctx_cmd,
     input logic                                 ctx_regs_cmd_done,
@@ -35,40 +29,15 @@ module nyl_trk_regs_checker
     input logic                                 apb_start,
     input logic                                 apb_access,
     input logic                                 apb_error,
-    input logic                                 submit_ok,
-    input logic                                 pop_ok,
+    input logic                                 write_submit,
+    input logic                                 write_pop,
     input logic                                 write_err_status,
-    // Job queue
-    input nyl_trk_job_t                         job_q                [TrkJobDepth],
-    input logic             [  TrkJobDepth-1:0] job_aborted_q,
-    input logic             [  TrkJobDepth-1:0] job_outstanding,
-    input logic             [  TrkJobDepth-1:0] job_untaken,
-    input logic             [ TrkQueueCntW-1:0] job_head_q,
-    input logic             [ TrkQueueCntW-1:0] job_offer_q,
-    input logic             [ TrkQueueCntW-1:0] job_tail_q,
-    // Completion queue, errors and commands
-    input logic             [ TrkQueueCntW-1:0] cpl_count_q,
-    input logic             [ TrkQueueCntW-1:0] cpl_reserved_q,
+    // Errors and commands
     input logic                                 ctx_busy_q,
     input logic             [    TrkNumErr-1:0] err_q,
     input logic             [    TrkNumIrq-1:0] irq_status,
     input logic             [    TrkNumIrq-1:0] irq_enable_q
 );
-
-  localparam logic [TrkQueueCntW-1:0] JobFull = TrkQueueCntW'(TrkJobDepth);
-  localparam logic [TrkQueueCntW-1:0] CplFull = TrkQueueCntW'(TrkCplDepth);
-
-  logic [TrkQueueCntW-1:0] job_count;
-  logic [TrkQueueCntW-1:0] job_taken;
-  logic [   TrkQueueW-1:0] head_index;
-  logic [   TrkQueueW-1:0] offer_index;
-  logic                    job_push;
-
-  assign job_count   = job_tail_q - job_head_q;
-  assign job_taken   = job_offer_q - job_head_q;
-  assign head_index  = job_head_q[TrkQueueW-1:0];
-  assign offer_index = job_offer_q[TrkQueueW-1:0];
-  assign job_push    = est_regs_cpl_valid;
 
   // ===========================================================================
   // History
@@ -79,15 +48,6 @@ module nyl_trk_regs_checker
   logic                                                       abort_setup_q;
   logic             [TrkApbAddrW+TrkApbDataW+TrkApbDataW/8:0] apb_request_q;
   logic                                                       apb_error_q;
-  logic                                                       abort_q;
-  logic                                                       offer_held_q;
-  nyl_trk_offer_t                                             offer_q;
-  logic             [                       TrkQueueCntW-1:0] head_q;
-  logic             [                       TrkQueueCntW-1:0] tail_q;
-  logic                                                       push_q;
-  logic                                                       submit_q;
-  logic             [                        TrkJobDepth-1:0] untaken_q;
-  logic             [                        TrkJobDepth-1:0] aborted_q;
   logic                                                       busy_held_q;
   nyl_trk_ctx_cmd_t                                           cmd_q;
   logic             [                          TrkNumErr-1:0] err_prev_q;
@@ -100,15 +60,6 @@ module nyl_trk_regs_checker
       abort_setup_q <= 1'b0;
       apb_request_q <= '0;
       apb_error_q   <= 1'b0;
-      abort_q       <= 1'b0;
-      offer_held_q  <= 1'b0;
-      offer_q       <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-      push_q        <= 1'b0;
-      submit_q      <= 1'b0;
-      untaken_q     <= '0;
-      aborted_q     <= '0;
       busy_held_q   <= 1'b0;
       cmd_q         <= '0;
       err_prev_q    <= '0;
@@ -119,15 +70,6 @@ module nyl_trk_regs_checker
       abort_setup_q <= apb_start && pwrite && paddr == TrkRegAbort && pstrb == '1;
       apb_request_q <= {paddr, pwrite, pwdata, pstrb};
       apb_error_q   <= apb_error;
-      abort_q       <= regs_units_abort;
-      offer_held_q  <= regs_hist_offer_valid & ~hist_regs_offer_take;
-      offer_q       <= regs_hist_offer;
-      head_q        <= job_head_q;
-      tail_q        <= job_tail_q;
-      push_q        <= job_push;
-      submit_q      <= submit_ok;
-      untaken_q     <= job_untaken;
-      aborted_q     <= job_aborted_q;
       busy_held_q   <= ctx_busy_q & ~regs_ctx_cmd_valid;
       cmd_q         <= regs_ctx_cmd;
       err_prev_q    <= err_q;
@@ -147,8 +89,7 @@ module nyl_trk_regs_checker
   assert property (@(posedge clk) rst_n || !$past(
       !rst_n
   ) || (!pready && !pslverr && !irq && !regs_hist_offer_valid && !regs_units_abort &&
-        regs_est_cpl_room && !regs_ctx_cmd_valid && job_count == '0 && cpl_count_q == '0 &&
-        cpl_reserved_q == '0 && err_q == '0 && !ctx_busy_q));
+        regs_est_cpl_room && !regs_ctx_cmd_valid && err_q == '0 && !ctx_busy_q));
   /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================
@@ -181,109 +122,16 @@ module nyl_trk_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) !apb_error || apb_access);
 
   a_submit_in_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !submit_ok || (apb_access && pwrite));
+  assert property (@(posedge clk) disable iff (!rst_n) !write_submit || (apb_access && pwrite));
 
   a_pop_in_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !pop_ok || (apb_access && pwrite));
+  assert property (@(posedge clk) disable iff (!rst_n) !write_pop || (apb_access && pwrite));
 
   a_abort_from_setup :
   assert property (@(posedge clk) disable iff (!rst_n) regs_units_abort == abort_setup_q);
 
   a_abort_in_first_access :
   assert property (@(posedge clk) disable iff (!rst_n) !regs_units_abort || !psel || apb_access);
-
-  // ===========================================================================
-  // Job queue
-  // ===========================================================================
-
-  a_job_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   job_count <= JobFull && job_taken <= job_count &&
-                   job_count == TrkQueueCntW'($countones(
-      job_outstanding
-  )));
-
-  // Records leave in queue order, each job once
-  a_head_moves_by_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   job_head_q == head_q + TrkQueueCntW'(push_q));
-
-  a_tail_moves_by_submit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   job_tail_q == tail_q + TrkQueueCntW'(submit_q));
-
-  a_push_of_taken_job :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_push || job_taken != '0);
-
-  a_push_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !job_push || (est_regs_cpl_tag == job_q[head_index].tag &&
-                                 est_regs_cpl_ctx == job_q[head_index].ctx));
-
-  a_submit_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !submit_ok || job_push || job_count != JobFull);
-
-  // Offer of the oldest job not taken
-  a_offer_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_hist_offer_valid == (job_offer_q != job_tail_q));
-
-  a_offer_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !regs_hist_offer_valid || (regs_hist_offer.job == job_q[offer_index] &&
-                                              regs_hist_offer.aborted == job_aborted_q[offer_index]));
-
-  a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !hist_regs_offer_take || regs_hist_offer_valid);
-
-  // Only the aborted flag of an offer may change before it is taken
-  a_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !offer_held_q || (regs_hist_offer_valid &&
-                                     regs_hist_offer.job == offer_q.job &&
-                                     (regs_hist_offer.aborted || !offer_q.aborted)));
-
-  // The abort marks every job not yet taken, and nothing else marks a job
-  a_abort_marks_untaken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !abort_q || (untaken_q & ~job_aborted_q) == '0);
-
-  a_abort_marks_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   abort_q || (job_aborted_q & ~aborted_q & job_outstanding) == '0);
-
-  for (genvar first = 0; first < TrkJobDepth; first++) begin : g_tag_first
-    for (genvar second = first + 1; second < TrkJobDepth; second++) begin : g_tag_second
-      a_tags_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       !(job_outstanding[first] && job_outstanding[second]) ||
-                       job_q[first].tag != job_q[second].tag);
-    end
-  end
-
-  // ===========================================================================
-  // Completion queue
-  // ===========================================================================
-
-  a_reservations_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   cpl_count_q + cpl_reserved_q <= CplFull &&
-                   cpl_count_q <= CplFull && cpl_reserved_q <= 1);
-
-  a_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_est_cpl_room == (cpl_count_q + cpl_reserved_q < CplFull));
-
-  a_reserve_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !est_regs_cpl_reserve || regs_est_cpl_room);
-
-  a_push_into_reservation :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_push || cpl_reserved_q != '0);
-
-  a_pop_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !pop_ok || cpl_count_q != '0);
 
   // ===========================================================================
   // Context commands
@@ -309,131 +157,6 @@ module nyl_trk_regs_checker
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable_q));
 
-  // ===========================================================================
-  // Formal proof properties, tracked job life cycle
-  // ===========================================================================
-
-  // One job at a time is followed from its submit to the pop of its record,
-  // with counts kept from the unit ports only. The proof in dv/trk/formal
-  // tracks any fixed tag instead of the next one accepted. The head record is
-  // read by an upward name, so this section needs no new ports.
-  logic [     TrkTagW-1:0] track_tag_q;
-  logic [     TrkTagW-1:0] track_tag;
-  logic [TrkQueueCntW-1:0] track_outstanding_q;
-  logic [TrkQueueCntW-1:0] track_untaken_q;
-  logic [TrkQueueCntW-1:0] track_records_q;
-  logic                    track_active;
-  logic                    track_accept;
-  logic                    track_handed;
-  logic                    track_complete;
-  logic                    track_job_live_q;
-  logic                    track_job_taken_q;
-  logic [TrkQueueCntW-1:0] track_job_ahead_q;
-  logic [TrkQueueCntW-1:0] track_take_ahead_q;
-  logic                    track_record_live_q;
-  logic [TrkQueueCntW-1:0] track_record_ahead_q;
-  logic [     TrkTagW-1:0] track_head_tag;
-
-  assign track_active = track_job_live_q || track_record_live_q;
-  assign track_tag = track_active ? track_tag_q : pwdata[TrkTagW-1:0];
-  assign track_accept = submit_ok && pwdata[TrkTagW-1:0] == track_tag;
-  assign track_handed = track_active && hist_regs_offer_take &&
-      regs_hist_offer.job.tag == track_tag_q;
-  assign track_complete = track_active && job_push && est_regs_cpl_tag == track_tag_q;
-  assign track_head_tag = nyl_trk_regs.cpl_head.tag;
-
-  // Interface counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_tag_q         <= '0;
-      track_outstanding_q <= '0;
-      track_untaken_q     <= '0;
-      track_records_q     <= '0;
-    end else begin
-      track_tag_q <= track_tag;
-      track_outstanding_q <= track_outstanding_q + TrkQueueCntW'(submit_ok) -
-          TrkQueueCntW'(job_push);
-      track_untaken_q     <= track_untaken_q + TrkQueueCntW'(submit_ok) -
-          TrkQueueCntW'(hist_regs_offer_take);
-      track_records_q <= track_records_q + TrkQueueCntW'(job_push) - TrkQueueCntW'(pop_ok);
-    end
-  end
-
-  // Job in the queue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_job_live_q   <= 1'b0;
-      track_job_taken_q  <= 1'b0;
-      track_job_ahead_q  <= '0;
-      track_take_ahead_q <= '0;
-    end else if (track_accept) begin
-      track_job_live_q   <= 1'b1;
-      track_job_taken_q  <= 1'b0;
-      track_job_ahead_q  <= track_outstanding_q - TrkQueueCntW'(job_push);
-      track_take_ahead_q <= track_untaken_q - TrkQueueCntW'(hist_regs_offer_take);
-    end else begin
-      if (track_complete) begin
-        track_job_live_q <= 1'b0;
-      end else if (job_push && track_job_ahead_q != '0) begin
-        track_job_ahead_q <= track_job_ahead_q - 1'b1;
-      end
-      if (track_complete) begin
-        track_job_taken_q <= 1'b0;
-      end else if (track_handed) begin
-        track_job_taken_q <= 1'b1;
-      end else if (hist_regs_offer_take && track_take_ahead_q != '0) begin
-        track_take_ahead_q <= track_take_ahead_q - 1'b1;
-      end
-    end
-  end
-
-  // Record in the completion queue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_record_live_q  <= 1'b0;
-      track_record_ahead_q <= '0;
-    end else if (!track_record_live_q) begin
-      if (track_complete) begin
-        track_record_live_q  <= 1'b1;
-        track_record_ahead_q <= track_records_q - TrkQueueCntW'(pop_ok);
-      end
-    end else if (pop_ok) begin
-      if (track_record_ahead_q == '0) begin
-        track_record_live_q <= 1'b0;
-      end else begin
-        track_record_ahead_q <= track_record_ahead_q - 1'b1;
-      end
-    end
-  end
-
-  a_track_complete_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push && track_job_live_q |->
-                   (est_regs_cpl_tag == track_tag_q) == (track_job_ahead_q == '0));
-
-  a_track_complete_once :
-  assert property (@(posedge clk) disable iff (!rst_n) track_complete |-> track_job_live_q);
-
-  a_track_take_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   hist_regs_offer_take && track_job_live_q && !track_job_taken_q |->
-                   (regs_hist_offer.job.tag == track_tag_q) == (track_take_ahead_q == '0));
-
-  a_track_take_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   track_handed |-> track_job_live_q && !track_job_taken_q);
-
-  a_track_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   track_job_live_q && !track_job_taken_q |-> regs_hist_offer_valid);
-
-  a_track_record_at_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   track_record_live_q && track_record_ahead_q == '0 |->
-                   cpl_count_q != '0 && track_head_tag == track_tag_q);
-
-  a_track_records_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_count_q == track_records_q);
-
 endmodule
 
 bind nyl_trk_regs nyl_trk_regs_checker u_checker (
@@ -449,32 +172,17 @@ bind nyl_trk_regs nyl_trk_regs_checker u_checker (
     .pslverr              (pslverr),
     .irq                  (irq),
     .regs_hist_offer_valid(regs_hist_offer_valid),
-    .regs_hist_offer      (regs_hist_offer),
-    .hist_regs_offer_take (hist_regs_offer_take),
     .regs_units_abort     (regs_units_abort),
     .regs_est_cpl_room    (regs_est_cpl_room),
-    .est_regs_cpl_reserve (est_regs_cpl_reserve),
-    .est_regs_cpl_valid   (est_regs_cpl_valid),
-    .est_regs_cpl_tag     (est_regs_cpl.tag),
-    .est_regs_cpl_ctx     (est_regs_cpl.ctx),
     .regs_ctx_cmd_valid   (regs_ctx_cmd_valid),
     .regs_ctx_cmd         (regs_ctx_cmd),
     .ctx_regs_cmd_done    (ctx_regs_cmd_done),
     .apb_start            (apb_start),
     .apb_access           (apb_access),
     .apb_error            (apb_error),
-    .submit_ok            (submit_ok),
-    .pop_ok               (pop_ok),
+    .write_submit         (write_submit),
+    .write_pop            (write_pop),
     .write_err_status     (write_err_status),
-    .job_q                (job_q),
-    .job_aborted_q        (job_aborted_q),
-    .job_outstanding      (job_outstanding),
-    .job_untaken          (job_untaken),
-    .job_head_q           (job_head_q),
-    .job_offer_q          (job_offer_q),
-    .job_tail_q           (job_tail_q),
-    .cpl_count_q          (cpl_count_q),
-    .cpl_reserved_q       (cpl_reserved_q),
     .ctx_busy_q           (ctx_busy_q),
     .err_q                (err_q),
     .irq_status           (irq_status),

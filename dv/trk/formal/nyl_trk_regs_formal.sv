@@ -134,7 +134,7 @@ module nyl_trk_regs_formal
 
   assign job_take   = hist_regs_offer_take;
   assign cpl_push   = est_regs_cpl_valid;
-  assign head_index = u_regs.job_head_q[TrkQueueW-1:0];
+  assign head_index = u_regs.u_queue.job_head_q[TrkQueueW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,9 +152,9 @@ module nyl_trk_regs_formal
       if (job_take) assume (regs_hist_offer_valid);
       if (est_regs_cpl_reserve) assume (regs_est_cpl_room && !reserved_q);
       if (cpl_push) begin
-        assume (reserved_q && u_regs.job_offer_q != u_regs.job_head_q);
-        assume (est_regs_cpl.tag == u_regs.job_q[head_index].tag &&
-                est_regs_cpl.ctx == u_regs.job_q[head_index].ctx);
+        assume (reserved_q && u_regs.u_queue.job_offer_q != u_regs.u_queue.job_head_q);
+        assume (est_regs_cpl.tag == u_regs.u_queue.job_q[head_index].tag &&
+                est_regs_cpl.ctx == u_regs.u_queue.job_q[head_index].ctx);
       end
     end
   end
@@ -168,8 +168,8 @@ module nyl_trk_regs_formal
       .rst_n                (rst_n),
       .tag                  (tag),
       .pwdata               (pwdata),
-      .submit_ok            (u_regs.submit_ok),
-      .pop_ok               (u_regs.pop_ok),
+      .submit_ok            (u_regs.u_queue.submit_ok),
+      .pop_ok               (u_regs.u_queue.pop_ok),
       .regs_hist_offer_valid(regs_hist_offer_valid),
       .regs_hist_offer      (regs_hist_offer),
       .hist_regs_offer_take (hist_regs_offer_take),
@@ -178,20 +178,20 @@ module nyl_trk_regs_formal
       .est_regs_cpl         (est_regs_cpl),
       .regs_est_cpl_room    (regs_est_cpl_room),
       .reserved_q           (reserved_q),
-      .cpl_head             (u_regs.cpl_head),
-      .job_q                (u_regs.job_q),
-      .job_outstanding      (u_regs.job_outstanding),
-      .job_head_q           (u_regs.job_head_q),
-      .job_offer_q          (u_regs.job_offer_q),
-      .job_tail_q           (u_regs.job_tail_q),
-      .offer_valid_q        (u_regs.offer_valid_q),
-      .offer_q              (u_regs.offer_q),
-      .cpl_q                (u_regs.cpl_q),
-      .cpl_read_q           (u_regs.cpl_read_q),
-      .cpl_write_q          (u_regs.cpl_write_q),
-      .cpl_count_q          (u_regs.cpl_count_q),
-      .cpl_reserved_q       (u_regs.cpl_reserved_q),
-      .cpl_room_q           (u_regs.cpl_room_q)
+      .cpl_head             (u_regs.u_queue.cpl_head),
+      .job_q                (u_regs.u_queue.job_q),
+      .job_outstanding      (u_regs.u_queue.job_outstanding),
+      .job_head_q           (u_regs.u_queue.job_head_q),
+      .job_offer_q          (u_regs.u_queue.job_offer_q),
+      .job_tail_q           (u_regs.u_queue.job_tail_q),
+      .offer_valid_q        (u_regs.u_queue.offer_valid_q),
+      .offer_q              (u_regs.u_queue.offer_q),
+      .cpl_q                (u_regs.u_queue.cpl_q),
+      .cpl_read_q           (u_regs.u_queue.cpl_read_q),
+      .cpl_write_q          (u_regs.u_queue.cpl_write_q),
+      .cpl_count_q          (u_regs.u_queue.cpl_count_q),
+      .cpl_reserved_q       (u_regs.u_queue.cpl_reserved_q),
+      .cpl_room_q           (u_regs.u_queue.cpl_room_q)
   );
 
 endmodule
