@@ -40,7 +40,10 @@ its own bound checker.
 The job queue holds every outstanding job, from its submit to the push of
 its completion record, with three pointers: the next free entry, the offered
 job and the oldest job. A job leaves the queue when its record is pushed, so
-the queue also gives the outstanding tags for the ``SUBMIT_TAG`` check.
+the queue also gives the outstanding tags for the ``SUBMIT_TAG`` check. The
+offer is read from the offered entry through a multiplexer and has no
+register of its own, because a submit never writes an entry while it is
+offered.
 ``nyl_trk_est`` takes job fields only from the page that ``nyl_trk_hist``
 hands it.
 

@@ -133,24 +133,23 @@ module nyl_trk_queue
 
   // Entries from head to offer have been taken, entries from offer to tail
   // are queued. Pointers carry a wrap bit.
-  nyl_trk_job_t                      job_q           [TrkJobDepth];
-  logic           [ TrkJobDepth-1:0] job_aborted_q;
-  logic           [TrkQueueCntW-1:0] job_head_q;
-  logic           [TrkQueueCntW-1:0] job_offer_q;
-  logic           [TrkQueueCntW-1:0] job_tail_q;
-  logic           [TrkQueueCntW-1:0] job_count;
-  logic           [TrkQueueCntW-1:0] job_queued;
-  logic           [TrkQueueCntW-1:0] job_offer_d;
-  logic           [TrkQueueCntW-1:0] job_tail_d;
-  logic           [ TrkJobDepth-1:0] job_outstanding;
-  logic           [ TrkJobDepth-1:0] job_untaken;
-  nyl_trk_job_t                      job_d           [TrkJobDepth];
-  logic           [ TrkJobDepth-1:0] job_aborted_d;
-  logic                              submit_ok;
-  logic                              job_take;
-  logic                              job_push;
-  logic                              offer_valid_q;
-  nyl_trk_offer_t                    offer_q;
+  nyl_trk_job_t                    job_q           [TrkJobDepth];
+  logic         [ TrkJobDepth-1:0] job_aborted_q;
+  logic         [TrkQueueCntW-1:0] job_head_q;
+  logic         [TrkQueueCntW-1:0] job_offer_q;
+  logic         [TrkQueueCntW-1:0] job_tail_q;
+  logic         [TrkQueueCntW-1:0] job_count;
+  logic         [TrkQueueCntW-1:0] job_queued;
+  logic         [TrkQueueCntW-1:0] job_offer_d;
+  logic         [TrkQueueCntW-1:0] job_tail_d;
+  logic         [ TrkJobDepth-1:0] job_outstanding;
+  logic         [ TrkJobDepth-1:0] job_untaken;
+  logic         [ TrkJobDepth-1:0] job_aborted_d;
+  logic                            submit_ok;
+  logic                            job_take;
+  logic                            job_push;
+  logic                            offer_valid_q;
+  logic         [   TrkQueueW-1:0] offer_index;
 
   assign job_take   = hist_regs_offer_take;
   assign job_push   = est_regs_cpl_valid;
@@ -174,10 +173,8 @@ module nyl_trk_queue
   // cycle is marked by nyl_trk_hist
   always_comb begin
     for (int entry = 0; entry < TrkJobDepth; entry++) begin
-      job_d[entry]         = job_q[entry];
       job_aborted_d[entry] = job_aborted_q[entry] | (regs_queue_abort & job_untaken[entry]);
       if (submit_ok && job_tail_q[TrkQueueW-1:0] == TrkQueueW'(entry)) begin
-        job_d[entry]         = submit_job;
         job_aborted_d[entry] = 1'b0;
       end
     end
@@ -193,15 +190,12 @@ module nyl_trk_queue
       job_tail_q    <= '0;
       job_aborted_q <= '0;
       offer_valid_q <= 1'b0;
-      offer_q       <= '0;
     end else begin
-      job_head_q      <= job_head_q + TrkQueueCntW'(job_push);
-      job_offer_q     <= job_offer_d;
-      job_tail_q      <= job_tail_d;
-      job_aborted_q   <= job_aborted_d;
-      offer_valid_q   <= job_offer_d != job_tail_d;
-      offer_q.job     <= job_d[job_offer_d[TrkQueueW-1:0]];
-      offer_q.aborted <= job_aborted_d[job_offer_d[TrkQueueW-1:0]];
+      job_head_q    <= job_head_q + TrkQueueCntW'(job_push);
+      job_offer_q   <= job_offer_d;
+      job_tail_q    <= job_tail_d;
+      job_aborted_q <= job_aborted_d;
+      offer_valid_q <= job_offer_d != job_tail_d;
     end
   end
 
@@ -213,9 +207,13 @@ module nyl_trk_queue
     end
   end
 
-  assign regs_hist_offer_valid = offer_valid_q;
-  assign regs_hist_offer       = offer_q;
-  assign queue_regs_job_count  = job_count;
+  // The offered entry is read straight from the queue. A submit writes the
+  // tail entry, which is never the offered one while the offer is valid.
+  assign offer_index             = job_offer_q[TrkQueueW-1:0];
+  assign regs_hist_offer_valid   = offer_valid_q;
+  assign regs_hist_offer.job     = job_q[offer_index];
+  assign regs_hist_offer.aborted = job_aborted_q[offer_index];
+  assign queue_regs_job_count    = job_count;
 
   // ===========================================================================
   // Submit checks
@@ -296,11 +294,11 @@ module nyl_trk_queue
 
   nyl_trk_cpl_t                    cpl_q          [TrkCplDepth];
   logic         [   TrkQueueW-1:0] cpl_read_q;
-  logic         [   TrkQueueW-1:0] cpl_write_q;
+  logic         [   TrkQueueW-1:0] cpl_write;
   logic         [TrkQueueCntW-1:0] cpl_count_q;
   logic         [TrkQueueCntW-1:0] cpl_count_d;
-  logic         [TrkQueueCntW-1:0] cpl_reserved_q;
-  logic         [TrkQueueCntW-1:0] cpl_reserved_d;
+  logic                            cpl_reserved_q;
+  logic                            cpl_reserved_d;
   logic                            cpl_room_q;
   logic                            pop_empty;
   logic                            pop_ok;
@@ -310,28 +308,27 @@ module nyl_trk_queue
   assign pop_ok = regs_queue_pop & ~pop_empty;
 
   assign cpl_count_d = cpl_count_q + TrkQueueCntW'(job_push) - TrkQueueCntW'(pop_ok);
-  assign cpl_reserved_d = cpl_reserved_q + TrkQueueCntW'(est_regs_cpl_reserve) -
-      TrkQueueCntW'(job_push);
+  // The estimator holds one reservation at most
+  assign cpl_reserved_d = est_regs_cpl_reserve | (cpl_reserved_q & ~job_push);
+  assign cpl_write = cpl_read_q + cpl_count_q[TrkQueueW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_read_q     <= '0;
-      cpl_write_q    <= '0;
       cpl_count_q    <= '0;
-      cpl_reserved_q <= '0;
+      cpl_reserved_q <= 1'b0;
       cpl_room_q     <= 1'b1;
     end else begin
       cpl_read_q     <= cpl_read_q + TrkQueueW'(pop_ok);
-      cpl_write_q    <= cpl_write_q + TrkQueueW'(job_push);
       cpl_count_q    <= cpl_count_d;
       cpl_reserved_q <= cpl_reserved_d;
-      cpl_room_q     <= cpl_count_d + cpl_reserved_d < CplFull;
+      cpl_room_q     <= cpl_count_d + TrkQueueCntW'(cpl_reserved_d) < CplFull;
     end
   end
 
   always_ff @(posedge clk) begin
     if (job_push) begin
-      cpl_q[cpl_write_q] <= est_regs_cpl;
+      cpl_q[cpl_write] <= est_regs_cpl;
     end
   end
 

@@ -34,7 +34,7 @@ module nyl_trk_queue_checker
     input logic           [TrkQueueCntW-1:0] job_tail_q,
     // Completion queue
     input logic           [TrkQueueCntW-1:0] cpl_count_q,
-    input logic           [TrkQueueCntW-1:0] cpl_reserved_q
+    input logic                              cpl_reserved_q
 );
 
   localparam logic [TrkQueueCntW-1:0] JobFull = TrkQueueCntW'(TrkJobDepth);
@@ -102,7 +102,7 @@ module nyl_trk_queue_checker
   assert property (@(posedge clk) rst_n || !$past(
       !rst_n
   ) || (!regs_hist_offer_valid && regs_est_cpl_room && job_count == '0 && cpl_count_q == '0 &&
-        cpl_reserved_q == '0));
+        !cpl_reserved_q));
   /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================
@@ -190,20 +190,28 @@ module nyl_trk_queue_checker
   // Completion queue
   // ===========================================================================
 
+  logic [TrkQueueCntW-1:0] reserved_count;
+
+  assign reserved_count = TrkQueueCntW'(cpl_reserved_q);
+
   a_reservations_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cpl_count_q + cpl_reserved_q <= CplFull &&
-                   cpl_count_q <= CplFull && cpl_reserved_q <= 1);
+                   cpl_count_q + reserved_count <= CplFull && cpl_count_q <= CplFull);
+
+  // The queue keeps one reservation, so a second one would be lost
+  a_reserve_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !est_regs_cpl_reserve || !cpl_reserved_q || job_push);
 
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_est_cpl_room == (cpl_count_q + cpl_reserved_q < CplFull));
+                   regs_est_cpl_room == (cpl_count_q + reserved_count < CplFull));
 
   a_reserve_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) !est_regs_cpl_reserve || regs_est_cpl_room);
 
   a_push_into_reservation :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_push || cpl_reserved_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !job_push || cpl_reserved_q);
 
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !pop_ok || cpl_count_q != '0);

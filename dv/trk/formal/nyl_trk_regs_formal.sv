@@ -185,12 +185,12 @@ module nyl_trk_regs_formal
       .job_offer_q          (u_regs.u_queue.job_offer_q),
       .job_tail_q           (u_regs.u_queue.job_tail_q),
       .offer_valid_q        (u_regs.u_queue.offer_valid_q),
-      .offer_q              (u_regs.u_queue.offer_q),
+      .offer_q              (regs_hist_offer),
       .cpl_q                (u_regs.u_queue.cpl_q),
       .cpl_read_q           (u_regs.u_queue.cpl_read_q),
-      .cpl_write_q          (u_regs.u_queue.cpl_write_q),
+      .cpl_write_q          (u_regs.u_queue.cpl_write),
       .cpl_count_q          (u_regs.u_queue.cpl_count_q),
-      .cpl_reserved_q       (u_regs.u_queue.cpl_reserved_q),
+      .cpl_reserved_q       (TrkQueueCntW'(u_regs.u_queue.cpl_reserved_q)),
       .cpl_room_q           (u_regs.u_queue.cpl_room_q)
   );
 
