@@ -119,9 +119,11 @@ effects. The engine starts a transfer in the first cycle out of reset in
 which ``psel`` is high and no transfer is in progress, and takes that cycle as
 the setup phase whatever ``penable`` shows. A transfer in progress when reset
 is asserted is completed again from a new setup cycle after reset when
-``psel`` is still high. ``pslverr`` is low in every cycle except the last
-cycle of a refused transfer. The access types are RO (read only), RW (read and
-write), WA (write action, reads return zero) and W1C (write one to clear).
+``psel`` is still high. A setup phase that is not followed by its access
+phase, which APB4 does not allow, has no effect on the engine. ``pslverr``
+is low in every cycle except the last cycle of a refused transfer. The
+access types are RO (read only), RW (read and write), WA (write action,
+reads return zero) and W1C (write one to clear).
 
 The register map is given in the table below.
 

@@ -78,7 +78,8 @@ Signal                    Width   Driver             Meaning
 ``regs_hist_offer``        struct ``nyl_trk_regs``   ``nyl_trk_offer_t``: job fields and aborted flag
 ``hist_regs_offer_take``   1      ``nyl_trk_hist``   The offered job is taken in this cycle
 ``hist_regs_unknown``      1      ``nyl_trk_hist``   A frame with another tag starts being discarded
-``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3)
+``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3),
+                                                     gated by ``psel`` and ``penable``
 ========================  ======  =================  ==================================================
 
 ``hist_regs_offer_take`` may be combinational from ``s_axis`` and is high
@@ -90,8 +91,11 @@ progress. An abort in the cycle of a take applies to the job taken, so
 that has not been taken aborted in the abort cycle.
 
 An ``ABORT`` write with all four strobes set is never refused, so
-``nyl_trk_regs`` decodes it in the setup phase and ``regs_units_abort`` rises
-from a flop in the first access cycle, the abort cycle.
+``nyl_trk_regs`` decodes it in the setup phase into a flop, and
+``regs_units_abort`` is that flop gated by ``psel`` and ``penable`` in the
+first access cycle, the abort cycle. The gate keeps a setup phase that is
+dropped before its access phase from aborting, and it makes
+``regs_units_abort`` combinational from those two ports.
 
 3.2 Page handoff
 ----------------

@@ -391,6 +391,9 @@ Test                Checks                                                      
                     pop of the record ahead, each in every cycle around the oldest
                     job's record push, and an ``ERR_STATUS`` clear in the cycles
                     around a new ``UNKNOWN_FRAME`` event
+``apb_abandon``     A setup phase dropped before ``penable`` rises, for each register
+                    write with a side effect, bad accesses and reads, with every
+                    register unchanged after it and the queued job not aborted
 ==================  ==================================================================  ======
 
 Every test also checks every lookup response, the APB timing and the
@@ -449,12 +452,14 @@ The neighbour contracts of the two harnesses are given in the table below.
 ===================  ===================================================================
 Harness              Contract
 ===================  ===================================================================
-``nyl_trk_regs``     The APB4 master holds its request from setup to ``pready`` and
-                     starts no access without a setup phase. ``nyl_trk_hist`` takes only
-                     an offered job. The estimator reserves only with room and without
-                     a reservation, pushes only into its reservation while a taken job
-                     is outstanding, and its record carries the tag and context of the
-                     oldest taken job (``a_push_in_order`` in simulation).
+``nyl_trk_regs``     The APB4 master holds its request from setup to ``pready`` or
+                     drops ``psel`` after the setup phase, which APB4 does not allow,
+                     and starts no access without a setup phase. ``nyl_trk_hist``
+                     takes only an offered job. The estimator reserves only with room
+                     and without a reservation, pushes only into its reservation
+                     while a taken job is outstanding, and its record carries the tag
+                     and context of the oldest taken job (``a_push_in_order`` in
+                     simulation).
 ``nyl_trk_ctx``      The estimator reads once per job while it holds nothing, keeps a
                      refused read and its context, holds the granted context from the
                      cycle after the grant until its record push (a free input), and
@@ -477,7 +482,8 @@ Target                          Unit                    Property                
 ``formal-trk_regs``             ``nyl_trk_regs``, one   Each submit completes once and in    smtbmc, yices,          Proven, 39 s
                                 tracked tag             order, records reach ``CPL_HEAD0``   k-induction, depth 4
                                                         in order, records plus reservations
-                                                        stay within the queue
+                                                        stay within the queue, nothing acts
+                                                        from a setup phase alone
 ``formal-trk_ctx``              ``nyl_trk_ctx``, one    No APB write lands on a held         smtbmc, yices,          Proven, 5 s
                                 tracked context         context, a waiting write lands       k-induction, depth 4
                                                         before the grant, no command is
@@ -514,6 +520,9 @@ Property                     Checker assertion                  Rule
                                                                 ahead of it are popped
 ``p_records_counted``        ``a_track_records_counted``        The record count follows every push and pop, also when
                                                                 both fall in one cycle
+``p_effects_in_access``      ``a_abort_in_access``,             A submit, a pop or an abort acts only in an access cycle,
+                             ``a_submit_in_write``,             never from a setup phase alone
+                             ``a_pop_in_write``
 ``p_reservations_bounded``   ``a_reservations_bounded``         Records plus reservations never exceed 8, with one
                                                                 reservation at most
 ``p_room``                   ``a_room``                         ``regs_est_cpl_room`` is high exactly when records plus

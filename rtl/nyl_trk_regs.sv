@@ -242,21 +242,21 @@ module nyl_trk_regs
   // ===========================================================================
 
   // An abort with every strobe set has no refusal, so it is decoded in the
-  // setup phase and its flop marks the first access cycle, the abort cycle
-  logic abort_q;
-  logic setup_abort;
-
-  assign setup_abort = apb_start & pwrite & (apb_sel == SelAbort) & (pstrb == '1);
+  // setup phase, and the flop is gated by the first access cycle, the abort
+  // cycle. A setup phase that is dropped before penable rises aborts nothing.
+  logic abort_setup_q;
+  logic abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_q <= 1'b0;
-    end else begin
-      abort_q <= setup_abort;
+      abort_setup_q <= 1'b0;
+    end else if (apb_start) begin
+      abort_setup_q <= pwrite & (apb_sel == SelAbort) & (pstrb == '1);
     end
   end
 
-  assign regs_units_abort = abort_q;
+  assign abort            = abort_setup_q & apb_access;
+  assign regs_units_abort = abort;
 
   // ===========================================================================
   // Staged job, job and completion queues
@@ -282,7 +282,7 @@ module nyl_trk_regs
       .regs_queue_soft1_write   (write_job_soft1),
       .regs_queue_submit        (write_submit),
       .regs_queue_pop           (write_pop),
-      .regs_queue_abort         (abort_q),
+      .regs_queue_abort         (abort),
       .queue_regs_job_cfg       (queue_regs_job_cfg),
       .queue_regs_job_level     (queue_regs_job_level),
       .queue_regs_job_soft      (queue_regs_job_soft),

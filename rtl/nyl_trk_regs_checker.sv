@@ -36,7 +36,8 @@ module nyl_trk_regs_checker
     input logic                                 ctx_busy_q,
     input logic             [    TrkNumErr-1:0] err_q,
     input logic             [    TrkNumIrq-1:0] irq_status,
-    input logic             [    TrkNumIrq-1:0] irq_enable_q
+    input logic             [    TrkNumIrq-1:0] irq_enable_q,
+    input logic             [  TrkCtxWordW-1:0] ctx_wdata
 );
 
   // ===========================================================================
@@ -52,28 +53,34 @@ module nyl_trk_regs_checker
   nyl_trk_ctx_cmd_t                                           cmd_q;
   logic             [                          TrkNumErr-1:0] err_prev_q;
   logic                                                       err_clear_q;
+  logic             [                          TrkNumIrq-1:0] irq_enable_prev_q;
+  logic             [                        TrkCtxWordW-1:0] ctx_wdata_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_access_q  <= 1'b0;
-      apb_setup_q   <= 1'b0;
-      abort_setup_q <= 1'b0;
-      apb_request_q <= '0;
-      apb_error_q   <= 1'b0;
-      busy_held_q   <= 1'b0;
-      cmd_q         <= '0;
-      err_prev_q    <= '0;
-      err_clear_q   <= 1'b0;
+      apb_access_q      <= 1'b0;
+      apb_setup_q       <= 1'b0;
+      abort_setup_q     <= 1'b0;
+      apb_request_q     <= '0;
+      apb_error_q       <= 1'b0;
+      busy_held_q       <= 1'b0;
+      cmd_q             <= '0;
+      err_prev_q        <= '0;
+      err_clear_q       <= 1'b0;
+      irq_enable_prev_q <= '0;
+      ctx_wdata_prev_q  <= '0;
     end else begin
-      apb_access_q  <= apb_access;
-      apb_setup_q   <= apb_start;
-      abort_setup_q <= apb_start && pwrite && paddr == TrkRegAbort && pstrb == '1;
-      apb_request_q <= {paddr, pwrite, pwdata, pstrb};
-      apb_error_q   <= apb_error;
-      busy_held_q   <= ctx_busy_q & ~regs_ctx_cmd_valid;
-      cmd_q         <= regs_ctx_cmd;
-      err_prev_q    <= err_q;
-      err_clear_q   <= write_err_status;
+      apb_access_q      <= apb_access;
+      apb_setup_q       <= apb_start;
+      abort_setup_q     <= apb_start && pwrite && paddr == TrkRegAbort && pstrb == '1;
+      apb_request_q     <= {paddr, pwrite, pwdata, pstrb};
+      apb_error_q       <= apb_error;
+      busy_held_q       <= ctx_busy_q & ~regs_ctx_cmd_valid;
+      cmd_q             <= regs_ctx_cmd;
+      err_prev_q        <= err_q;
+      err_clear_q       <= write_err_status;
+      irq_enable_prev_q <= irq_enable_q;
+      ctx_wdata_prev_q  <= ctx_wdata;
     end
   end
 
@@ -128,10 +135,17 @@ module nyl_trk_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) !write_pop || (apb_access && pwrite));
 
   a_abort_from_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_units_abort == abort_setup_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_units_abort == (abort_setup_q && apb_access));
 
-  a_abort_in_first_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !regs_units_abort || !psel || apb_access);
+  // A setup phase alone has no effect, because a master may drop it
+  a_abort_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_units_abort || apb_access);
+
+  a_writes_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_access_q || (irq_enable_q == irq_enable_prev_q &&
+                                    ctx_wdata == ctx_wdata_prev_q && !regs_ctx_cmd_valid));
 
   // ===========================================================================
   // Context commands
@@ -186,5 +200,6 @@ bind nyl_trk_regs nyl_trk_regs_checker u_checker (
     .ctx_busy_q           (ctx_busy_q),
     .err_q                (err_q),
     .irq_status           (irq_status),
-    .irq_enable_q         (irq_enable_q)
+    .irq_enable_q         (irq_enable_q),
+    .ctx_wdata            ({ctx_wdata_high_q, ctx_wdata_low_q})
 );

@@ -61,6 +61,7 @@ module nyl_trk_regs_formal
   logic           regs_hist_offer_valid;
   nyl_trk_offer_t regs_hist_offer;
   logic           regs_est_cpl_room;
+  logic           regs_units_abort;
 
   /* verilator lint_off PINCONNECTEMPTY */
   nyl_trk_regs u_regs (
@@ -81,7 +82,7 @@ module nyl_trk_regs_formal
       .regs_hist_offer      (regs_hist_offer),
       .hist_regs_offer_take (hist_regs_offer_take),
       .hist_regs_unknown    (hist_regs_unknown),
-      .regs_units_abort     (),
+      .regs_units_abort     (regs_units_abort),
       .regs_est_cpl_room    (regs_est_cpl_room),
       .est_regs_cpl_reserve (est_regs_cpl_reserve),
       .est_regs_cpl_valid   (est_regs_cpl_valid),
@@ -97,7 +98,9 @@ module nyl_trk_regs_formal
   // APB4 master
   // ===========================================================================
 
-  // The master is not reset with the engine, so its rules hold across reset
+  // The master is not reset with the engine, so its rules hold across reset.
+  // It may drop psel after a setup phase, which APB4 does not allow, so that
+  // a setup phase alone is shown to submit and pop nothing.
   logic                                           apb_setup_q;
   logic                                           apb_wait_q;
   logic                                           apb_done_q;
@@ -115,11 +118,22 @@ module nyl_trk_regs_formal
 
   always_comb begin
     if (!first_q) begin
-      if (apb_setup_q || apb_wait_q) assume (psel && penable && apb_request == apb_request_q);
+      if (apb_setup_q) assume (!psel || (penable && apb_request == apb_request_q));
+      if (apb_wait_q) assume (psel && penable && apb_request == apb_request_q);
       if (apb_done_q) assume (!penable);
       if (penable) assume (apb_setup_q || apb_wait_q);
     end else begin
       assume (!penable);
+    end
+  end
+
+  // A submit, a pop and an abort act only in an access cycle, never from a
+  // setup phase that the master drops
+  always_comb begin
+    if (rst_n) begin
+      p_effects_in_access :
+      assert (!(u_regs.u_queue.submit_ok || u_regs.u_queue.pop_ok || regs_units_abort) ||
+              (psel && penable));
     end
   end
 
@@ -185,10 +199,10 @@ module nyl_trk_regs_formal
       .job_offer_q          (u_regs.u_queue.job_offer_q),
       .job_tail_q           (u_regs.u_queue.job_tail_q),
       .offer_valid_q        (u_regs.u_queue.offer_valid_q),
-      .offer_q              (regs_hist_offer),
+      .offer                (regs_hist_offer),
       .cpl_q                (u_regs.u_queue.cpl_q),
       .cpl_read_q           (u_regs.u_queue.cpl_read_q),
-      .cpl_write_q          (u_regs.u_queue.cpl_write),
+      .cpl_write            (u_regs.u_queue.cpl_write),
       .cpl_count_q          (u_regs.u_queue.cpl_count_q),
       .cpl_reserved_q       (TrkQueueCntW'(u_regs.u_queue.cpl_reserved_q)),
       .cpl_room_q           (u_regs.u_queue.cpl_room_q)
@@ -224,10 +238,10 @@ module nyl_trk_regs_props
     input logic           [TrkQueueCntW-1:0] job_offer_q,
     input logic           [TrkQueueCntW-1:0] job_tail_q,
     input logic                              offer_valid_q,
-    input nyl_trk_offer_t                    offer_q,
+    input nyl_trk_offer_t                    offer,
     input nyl_trk_cpl_t                      cpl_q                [TrkCplDepth],
     input logic           [   TrkQueueW-1:0] cpl_read_q,
-    input logic           [   TrkQueueW-1:0] cpl_write_q,
+    input logic           [   TrkQueueW-1:0] cpl_write,
     input logic           [TrkQueueCntW-1:0] cpl_count_q,
     input logic           [TrkQueueCntW-1:0] cpl_reserved_q,
     input logic                              cpl_room_q
@@ -397,11 +411,11 @@ module nyl_trk_regs_props
 
       h_offer :
       assert (offer_valid_q == (untaken_q != '0) &&
-              (!offer_valid_q || offer_q.job == job_q[offer_slot]));
+              (!offer_valid_q || offer.job == job_q[offer_slot]));
 
       h_cpl_counts :
       assert (records_q <= CplFull &&
-              cpl_write_q == cpl_read_q + TrkQueueW'(cpl_count_q) &&
+              cpl_write == cpl_read_q + TrkQueueW'(cpl_count_q) &&
               cpl_room_q == (cpl_count_q + cpl_reserved_q < CplFull));
 
       h_reservation : assert (!reserved_q || cpl_count_q < CplFull);

@@ -129,6 +129,28 @@ class nyl_trk_apb_bfm;
     transfer(1'b0, addr, '0, 4'h0, data, slverr, at);
   endtask
 
+  // A setup phase whose access phase never comes: psel for one cycle with
+  // penable low, then dropped, which APB4 does not allow
+  task setup_only(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    key.get();
+    @(posedge vif.clk);
+    vif.psel    <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite  <= write;
+    vif.paddr   <= addr;
+    vif.pwdata  <= data;
+    vif.pstrb   <= strb;
+    vif.pprot   <= 3'($urandom);
+    @(posedge vif.clk);
+    idle();
+    repeat (3) begin
+      @(posedge vif.clk);
+      if (!ctrl.in_reset && (vif.pready !== 1'b0 || vif.pslverr !== 1'b0))
+        fail($sformatf("APB 0x%03h: pready or pslverr after a setup phase alone", addr));
+    end
+    key.put();
+  endtask
+
 endclass
 
 // =============================================================================

@@ -25,6 +25,7 @@ task automatic run_test(nyl_trk_env env);
     "gain_sweep":    test_gain_sweep(env);
     "meet_sweep":    test_meet_sweep(env);
     "abort_traffic": test_abort_traffic(env);
+    "apb_abandon":   test_apb_abandon(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;

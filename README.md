@@ -281,5 +281,5 @@ fails, or a weakness found in review, with its reason.
 | Tracking engine coverage and mutants not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches, and no mutants have been drawn on its units. |
 | Tracking engine netlist runs only in Icarus | `make gls-trk` runs the synthesized netlist from unknown values in Icarus through reset, register reads and one hard-read job, which passes, but its Verilator run under the engine's testbench does not build, because the testbench reads internal signals and the table's fault hook, which a netlist does not have. `make gls-trk` therefore fails. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
-| Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). An `ABORT` write abandoned after its setup phase, which APB4 does not allow, still aborts. |
+| Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
