@@ -19,7 +19,7 @@ Unit              Owns                                            Talks to
 ================  ==============================================  =========================================
 ``nyl_trk_regs``  APB registers, job queue (8), completion        APB, ``nyl_trk_hist`` (offer, abort,
                   queue (8), abort, interrupt, context command    unknown frames), ``nyl_trk_est``
-                  registers                                       (reserve, record, abort),
+                  registers, with ``nyl_trk_queue``               (reserve, record, abort),
                                                                   ``nyl_trk_ctx`` (context commands)
 ``nyl_trk_hist``  Frame matching, plane registers, per-level      ``s_axis``, ``nyl_trk_regs``,
                   counts, the waiting page                        ``nyl_trk_est`` (page)
@@ -30,12 +30,22 @@ Unit              Owns                                            Talks to
                   held APB writes, lookup pipeline
 ================  ==============================================  =========================================
 
-The job queue of ``nyl_trk_regs`` holds every outstanding job, from its
-submit to the push of its completion record, with three pointers: the next
-free entry, the offered job and the oldest job. A job leaves the queue when
-its record is pushed, so the queue also gives the outstanding tags for the
-``SUBMIT_TAG`` check. ``nyl_trk_est`` takes job fields only from the page that
-``nyl_trk_hist`` hands it.
+``nyl_trk_regs`` decodes APB, runs its phases, and holds the abort, the
+error status, the interrupt, the context command registers and the read data.
+It holds ``nyl_trk_queue`` (instance ``u_queue``), which owns the staged job
+fields, the submit checks, the job queue and the completion queue, and drives
+the offer to ``nyl_trk_hist`` and the room to ``nyl_trk_est``. Each module has
+its own bound checker.
+
+The job queue holds every outstanding job, from its submit to the push of
+its completion record, with three pointers: the next free entry, the offered
+job and the oldest job. A job leaves the queue when its record is pushed, so
+the queue also gives the outstanding tags for the ``SUBMIT_TAG`` check. The
+offer is read from the offered entry through a multiplexer and has no
+register of its own, because a submit never writes an entry while it is
+offered.
+``nyl_trk_est`` takes job fields only from the page that ``nyl_trk_hist``
+hands it.
 
 The context valid flags sit in ``nyl_trk_ctx`` beside the table rather than
 in the register unit, because the lookup and the estimator read a flag in the
@@ -68,7 +78,8 @@ Signal                    Width   Driver             Meaning
 ``regs_hist_offer``        struct ``nyl_trk_regs``   ``nyl_trk_offer_t``: job fields and aborted flag
 ``hist_regs_offer_take``   1      ``nyl_trk_hist``   The offered job is taken in this cycle
 ``hist_regs_unknown``      1      ``nyl_trk_hist``   A frame with another tag starts being discarded
-``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3)
+``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3),
+                                                     gated by ``psel`` and ``penable``
 ========================  ======  =================  ==================================================
 
 ``hist_regs_offer_take`` may be combinational from ``s_axis`` and is high
@@ -80,8 +91,11 @@ progress. An abort in the cycle of a take applies to the job taken, so
 that has not been taken aborted in the abort cycle.
 
 An ``ABORT`` write with all four strobes set is never refused, so
-``nyl_trk_regs`` decodes it in the setup phase and ``regs_units_abort`` rises
-from a flop in the first access cycle, the abort cycle.
+``nyl_trk_regs`` decodes it in the setup phase into a flop, and
+``regs_units_abort`` is that flop gated by ``psel`` and ``penable`` in the
+first access cycle, the abort cycle. The gate keeps a setup phase that is
+dropped before its access phase from aborting, and it makes
+``regs_units_abort`` combinational from those two ports.
 
 3.2 Page handoff
 ----------------

@@ -61,6 +61,7 @@ module nyl_trk_regs_formal
   logic           regs_hist_offer_valid;
   nyl_trk_offer_t regs_hist_offer;
   logic           regs_est_cpl_room;
+  logic           regs_units_abort;
 
   /* verilator lint_off PINCONNECTEMPTY */
   nyl_trk_regs u_regs (
@@ -81,7 +82,7 @@ module nyl_trk_regs_formal
       .regs_hist_offer      (regs_hist_offer),
       .hist_regs_offer_take (hist_regs_offer_take),
       .hist_regs_unknown    (hist_regs_unknown),
-      .regs_units_abort     (),
+      .regs_units_abort     (regs_units_abort),
       .regs_est_cpl_room    (regs_est_cpl_room),
       .est_regs_cpl_reserve (est_regs_cpl_reserve),
       .est_regs_cpl_valid   (est_regs_cpl_valid),
@@ -97,7 +98,9 @@ module nyl_trk_regs_formal
   // APB4 master
   // ===========================================================================
 
-  // The master is not reset with the engine, so its rules hold across reset
+  // The master is not reset with the engine, so its rules hold across reset.
+  // It may drop psel after a setup phase, which APB4 does not allow, so that
+  // a setup phase alone is shown to submit and pop nothing.
   logic                                           apb_setup_q;
   logic                                           apb_wait_q;
   logic                                           apb_done_q;
@@ -115,11 +118,22 @@ module nyl_trk_regs_formal
 
   always_comb begin
     if (!first_q) begin
-      if (apb_setup_q || apb_wait_q) assume (psel && penable && apb_request == apb_request_q);
+      if (apb_setup_q) assume (!psel || (penable && apb_request == apb_request_q));
+      if (apb_wait_q) assume (psel && penable && apb_request == apb_request_q);
       if (apb_done_q) assume (!penable);
       if (penable) assume (apb_setup_q || apb_wait_q);
     end else begin
       assume (!penable);
+    end
+  end
+
+  // A submit, a pop and an abort act only in an access cycle, never from a
+  // setup phase that the master drops
+  always_comb begin
+    if (rst_n) begin
+      p_effects_in_access :
+      assert (!(u_regs.u_queue.submit_ok || u_regs.u_queue.pop_ok || regs_units_abort) ||
+              (psel && penable));
     end
   end
 
@@ -134,7 +148,7 @@ module nyl_trk_regs_formal
 
   assign job_take   = hist_regs_offer_take;
   assign cpl_push   = est_regs_cpl_valid;
-  assign head_index = u_regs.job_head_q[TrkQueueW-1:0];
+  assign head_index = u_regs.u_queue.job_head_q[TrkQueueW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,9 +166,9 @@ module nyl_trk_regs_formal
       if (job_take) assume (regs_hist_offer_valid);
       if (est_regs_cpl_reserve) assume (regs_est_cpl_room && !reserved_q);
       if (cpl_push) begin
-        assume (reserved_q && u_regs.job_offer_q != u_regs.job_head_q);
-        assume (est_regs_cpl.tag == u_regs.job_q[head_index].tag &&
-                est_regs_cpl.ctx == u_regs.job_q[head_index].ctx);
+        assume (reserved_q && u_regs.u_queue.job_offer_q != u_regs.u_queue.job_head_q);
+        assume (est_regs_cpl.tag == u_regs.u_queue.job_q[head_index].tag &&
+                est_regs_cpl.ctx == u_regs.u_queue.job_q[head_index].ctx);
       end
     end
   end
@@ -168,8 +182,8 @@ module nyl_trk_regs_formal
       .rst_n                (rst_n),
       .tag                  (tag),
       .pwdata               (pwdata),
-      .submit_ok            (u_regs.submit_ok),
-      .pop_ok               (u_regs.pop_ok),
+      .submit_ok            (u_regs.u_queue.submit_ok),
+      .pop_ok               (u_regs.u_queue.pop_ok),
       .regs_hist_offer_valid(regs_hist_offer_valid),
       .regs_hist_offer      (regs_hist_offer),
       .hist_regs_offer_take (hist_regs_offer_take),
@@ -178,20 +192,20 @@ module nyl_trk_regs_formal
       .est_regs_cpl         (est_regs_cpl),
       .regs_est_cpl_room    (regs_est_cpl_room),
       .reserved_q           (reserved_q),
-      .cpl_head             (u_regs.cpl_head),
-      .job_q                (u_regs.job_q),
-      .job_outstanding      (u_regs.job_outstanding),
-      .job_head_q           (u_regs.job_head_q),
-      .job_offer_q          (u_regs.job_offer_q),
-      .job_tail_q           (u_regs.job_tail_q),
-      .offer_valid_q        (u_regs.offer_valid_q),
-      .offer_q              (u_regs.offer_q),
-      .cpl_q                (u_regs.cpl_q),
-      .cpl_read_q           (u_regs.cpl_read_q),
-      .cpl_write_q          (u_regs.cpl_write_q),
-      .cpl_count_q          (u_regs.cpl_count_q),
-      .cpl_reserved_q       (u_regs.cpl_reserved_q),
-      .cpl_room_q           (u_regs.cpl_room_q)
+      .cpl_head             (u_regs.u_queue.cpl_head),
+      .job_q                (u_regs.u_queue.job_q),
+      .job_outstanding      (u_regs.u_queue.job_outstanding),
+      .job_head_q           (u_regs.u_queue.job_head_q),
+      .job_offer_q          (u_regs.u_queue.job_offer_q),
+      .job_tail_q           (u_regs.u_queue.job_tail_q),
+      .offer_valid_q        (u_regs.u_queue.offer_valid_q),
+      .offer                (regs_hist_offer),
+      .cpl_q                (u_regs.u_queue.cpl_q),
+      .cpl_read_q           (u_regs.u_queue.cpl_read_q),
+      .cpl_write            (u_regs.u_queue.cpl_write),
+      .cpl_count_q          (u_regs.u_queue.cpl_count_q),
+      .cpl_reserved_q       (TrkQueueCntW'(u_regs.u_queue.cpl_reserved_q)),
+      .cpl_room_q           (u_regs.u_queue.cpl_room_q)
   );
 
 endmodule
@@ -224,10 +238,10 @@ module nyl_trk_regs_props
     input logic           [TrkQueueCntW-1:0] job_offer_q,
     input logic           [TrkQueueCntW-1:0] job_tail_q,
     input logic                              offer_valid_q,
-    input nyl_trk_offer_t                    offer_q,
+    input nyl_trk_offer_t                    offer,
     input nyl_trk_cpl_t                      cpl_q                [TrkCplDepth],
     input logic           [   TrkQueueW-1:0] cpl_read_q,
-    input logic           [   TrkQueueW-1:0] cpl_write_q,
+    input logic           [   TrkQueueW-1:0] cpl_write,
     input logic           [TrkQueueCntW-1:0] cpl_count_q,
     input logic           [TrkQueueCntW-1:0] cpl_reserved_q,
     input logic                              cpl_room_q
@@ -397,11 +411,11 @@ module nyl_trk_regs_props
 
       h_offer :
       assert (offer_valid_q == (untaken_q != '0) &&
-              (!offer_valid_q || offer_q.job == job_q[offer_slot]));
+              (!offer_valid_q || offer.job == job_q[offer_slot]));
 
       h_cpl_counts :
       assert (records_q <= CplFull &&
-              cpl_write_q == cpl_read_q + TrkQueueW'(cpl_count_q) &&
+              cpl_write == cpl_read_q + TrkQueueW'(cpl_count_q) &&
               cpl_room_q == (cpl_count_q + cpl_reserved_q < CplFull));
 
       h_reservation : assert (!reserved_q || cpl_count_q < CplFull);
