@@ -216,9 +216,10 @@ completion record carries no counts.
 ============
 
 ``make synth-trk`` synthesizes the whole engine, flattened, at 2,604 ps for
-ASAP7. On commit ``de62266`` it counts 36,748 cells, under the 40,000 that a
-whole layout may take, with a worst setup slack of +703.0 ps at WC and
-+1,291.2 ps at BC before placement. The worst WC path runs from
+ASAP7. On commit ``de62266`` its summary counts 36,746 cells (36,748 in the
+Yosys statistics that its cell check reads), under the 40,000 that a whole
+layout may take, with a worst setup slack of +703.0 ps at WC and +1,291.2 ps
+at BC before placement. The sources before the changes counted 41,010 cells. The worst WC path runs from
 ``s_axis_tdata`` through the lane masks to a group sum register of a
 popcount.
 

@@ -250,7 +250,7 @@ record and context word of `make test-trk`.
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
 | Synthesis at 2,604 ps, worst setup slack WC and BC | +703.0 ps, +1,291.2 ps | at least 0 | `make synth-trk` |
-| Cells after synthesis | 36,748 | under 40,000 | `make synth-trk` |
+| Cells after synthesis | 36,746 | under 40,000 | `make synth-trk` |
 
 ## Known issues
 
@@ -276,7 +276,7 @@ fails, or a weakness found in review, with its reason.
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
-| Tracking engine not laid out | `make synth-trk` on commit `de62266` counts 36,748 cells, under the 40,000 that a whole layout may take, with worst setup slack of +703.0 ps at WC and +1,291.2 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register (a page now waits in the count registers), its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,262 more. The job queue's flops are unchanged. |
+| Tracking engine not laid out | `make synth-trk` on commit `de62266` counts 36,746 cells, under the 40,000 that a whole layout may take, with worst setup slack of +703.0 ps at WC and +1,291.2 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register (a page now waits in the count registers), its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,264 more. The job queue's flops are unchanged. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
 | Tracking engine coverage and mutants not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches, and no mutants have been drawn on its units. |
 | Tracking engine netlist runs only in Icarus | `make gls-trk` runs the synthesized netlist from unknown values in Icarus through reset, register reads and one hard-read job, which passes, but its Verilator run under the engine's testbench does not build, because the testbench reads internal signals and the table's fault hook, which a netlist does not have. `make gls-trk` therefore fails. |
