@@ -71,16 +71,16 @@ below is driven from a flop of its source unless the table says otherwise.
 
 The offer and abort signals are given in the table below.
 
-========================  ======  =================  ==================================================
-Signal                    Width   Driver             Meaning
-========================  ======  =================  ==================================================
-``regs_hist_offer_valid``  1      ``nyl_trk_regs``   A job is offered (the oldest whose frame has not started)
-``regs_hist_offer``        struct ``nyl_trk_regs``   ``nyl_trk_offer_t``: job fields and aborted flag
-``hist_regs_offer_take``   1      ``nyl_trk_hist``   The offered job is taken in this cycle
-``hist_regs_unknown``      1      ``nyl_trk_hist``   A frame with another tag starts being discarded
-``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3),
-                                                     gated by ``psel`` and ``penable``
-========================  ======  =================  ==================================================
+==============================  ======  =================  ==================================================
+Signal                          Width   Driver             Meaning
+==============================  ======  =================  ==================================================
+``regs_hist_offer_valid``       1       ``nyl_trk_regs``   A job is offered (the oldest whose frame has not started)
+``regs_hist_offer``             struct  ``nyl_trk_regs``   ``nyl_trk_offer_t``: job fields and aborted flag
+``hist_regs_offer_take``        1       ``nyl_trk_hist``   The offered job is taken in this cycle
+``hist_regs_unknown``           1       ``nyl_trk_hist``   A frame with another tag starts being discarded
+``regs_units_abort``            1       ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3),
+                                                           gated by ``psel`` and ``penable``
+==============================  ======  =================  ==================================================
 
 ``hist_regs_offer_take`` may be combinational from ``s_axis`` and is high
 only while ``regs_hist_offer_valid`` is high. The offer advances in the cycle
@@ -102,13 +102,13 @@ dropped before its access phase from aborting, and it makes
 
 The page handoff is a valid and ready pair, given in the table below.
 
-========================  ======  =================  ==================================================
-Signal                    Width   Driver             Meaning
-========================  ======  =================  ==================================================
-``hist_est_page_valid``    1      ``nyl_trk_hist``   A page waits
-``hist_est_page``          struct ``nyl_trk_hist``   ``nyl_trk_page_t``: job, flags and counts
-``est_hist_page_ready``    1      ``nyl_trk_est``    The estimator takes the page when valid
-========================  ======  =================  ==================================================
+==============================  ======  =================  ==================================================
+Signal                          Width   Driver             Meaning
+==============================  ======  =================  ==================================================
+``hist_est_page_valid``         1       ``nyl_trk_hist``   A page waits
+``hist_est_page``               struct  ``nyl_trk_hist``   ``nyl_trk_page_t``: job, flags and counts
+``est_hist_page_ready``         1       ``nyl_trk_est``    The estimator takes the page when valid
+==============================  ======  =================  ==================================================
 
 ``hist_est_page`` is formed from the count registers and an ended entry of
 ``nyl_trk_hist`` (section 4), not from a register of its own.
@@ -122,14 +122,14 @@ the abort cycle is aborted by ``nyl_trk_est``.
 
 The completion signals are given in the table below.
 
-========================  ======  =================  ==================================================
-Signal                    Width   Driver             Meaning
-========================  ======  =================  ==================================================
-``regs_est_cpl_room``      1      ``nyl_trk_regs``   An entry can be reserved (records plus reservations below 8)
-``est_regs_cpl_reserve``   1      ``nyl_trk_est``    Reserve one entry, only while room is high
-``est_regs_cpl_valid``     1      ``nyl_trk_est``    Push a record into the reserved entry
-``est_regs_cpl``           struct ``nyl_trk_est``    ``nyl_trk_cpl_t``
-========================  ======  =================  ==================================================
+==============================  ======  =================  ==================================================
+Signal                          Width   Driver             Meaning
+==============================  ======  =================  ==================================================
+``regs_est_cpl_room``           1       ``nyl_trk_regs``   An entry can be reserved (records plus reservations below 8)
+``est_regs_cpl_reserve``        1       ``nyl_trk_est``    Reserve one entry, only while room is high
+``est_regs_cpl_valid``          1       ``nyl_trk_est``    Push a record into the reserved entry
+``est_regs_cpl``                struct  ``nyl_trk_est``    ``nyl_trk_cpl_t``
+==============================  ======  =================  ==================================================
 
 The estimator holds at most one reservation and pushes exactly one record
 per job, into its reservation. A push removes the job from the job queue in
@@ -140,26 +140,26 @@ the same cycle.
 
 The context table signals are given in the table below.
 
-========================  ======  =================  ==================================================
-Signal                    Width   Driver             Meaning
-========================  ======  =================  ==================================================
-``est_ctx_rd_valid``       1      ``nyl_trk_est``    Read request, held until granted
-``est_ctx_rd_ctx``         8      ``nyl_trk_est``    Context to read
-``ctx_est_rd_ready``       1      ``nyl_trk_ctx``    Grant, combinational, low while an APB write to
-                                                     that context waits
-``ctx_est_rsp_valid``      1      ``nyl_trk_ctx``    Read result, 2 cycles after the grant
-``ctx_est_rsp``            struct ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t``: word, valid flag, parity error
-``est_ctx_wr_valid``       1      ``nyl_trk_est``    Write the context, always accepted
-``est_ctx_wr_ctx``         8      ``nyl_trk_est``    Context to write
-``est_ctx_wr_word``        63     ``nyl_trk_est``    Word to write
-``est_ctx_hold``           1      ``nyl_trk_est``    The estimator holds a context, from its read grant
-                                                     to its record push
-``est_ctx_hold_ctx``       8      ``nyl_trk_est``    The context held
-``regs_ctx_cmd_valid``     1      ``nyl_trk_regs``   A context command, one-cycle pulse, one at a time
-``regs_ctx_cmd``           struct ``nyl_trk_regs``   ``nyl_trk_ctx_cmd_t``, held until the next command
-``ctx_regs_cmd_done``      1      ``nyl_trk_ctx``    The command has finished (write landed, read data ready)
-``ctx_regs_rsp``           struct ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t`` of a read, valid with done
-========================  ======  =================  ==================================================
+==============================  ======  =================  ==================================================
+Signal                          Width   Driver             Meaning
+==============================  ======  =================  ==================================================
+``est_ctx_rd_valid``            1       ``nyl_trk_est``    Read request, held until granted
+``est_ctx_rd_ctx``              8       ``nyl_trk_est``    Context to read
+``ctx_est_rd_ready``            1       ``nyl_trk_ctx``    Grant, combinational, low while an APB write to
+                                                           that context waits
+``ctx_est_rsp_valid``           1       ``nyl_trk_ctx``    Read result, 2 cycles after the grant
+``ctx_est_rsp``                 struct  ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t``: word, valid flag, parity error
+``est_ctx_wr_valid``            1       ``nyl_trk_est``    Write the context, always accepted
+``est_ctx_wr_ctx``              8       ``nyl_trk_est``    Context to write
+``est_ctx_wr_word``             63      ``nyl_trk_est``    Word to write
+``est_ctx_hold``                1       ``nyl_trk_est``    The estimator holds a context, from its read grant
+                                                           to its record push
+``est_ctx_hold_ctx``            8       ``nyl_trk_est``    The context held
+``regs_ctx_cmd_valid``          1       ``nyl_trk_regs``   A context command, one-cycle pulse, one at a time
+``regs_ctx_cmd``                struct  ``nyl_trk_regs``   ``nyl_trk_ctx_cmd_t``, held until the next command
+``ctx_regs_cmd_done``           1       ``nyl_trk_ctx``    The command has finished (write landed, read data ready)
+``ctx_regs_rsp``                struct  ``nyl_trk_ctx``    ``nyl_trk_ctx_rsp_t`` of a read, valid with done
+==============================  ======  =================  ==================================================
 
 ``nyl_trk_regs`` keeps ``CTX_STATUS.busy`` set from a command until its
 ``ctx_regs_cmd_done``, so ``nyl_trk_ctx`` holds at most one APB command. A
