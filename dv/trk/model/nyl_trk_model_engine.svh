@@ -53,6 +53,9 @@ class nyl_trk_engine_model;
   bit               perr[TrkContexts];
   nyl_trk_entry_t   jobs[$];
   nyl_trk_cpl_t     records[$];
+  // Context write of each queued record, for the testbench's write checks
+  bit               record_writes[$];
+  nyl_trk_ctx_t     record_words[$];
   bit [TrkNumErr-1:0] errors;
   nyl_trk_estimator estimator;
 
@@ -68,6 +71,8 @@ class nyl_trk_engine_model;
     foreach (valid[index]) valid[index] = 1'b0;
     jobs.delete();
     records.delete();
+    record_writes.delete();
+    record_words.delete();
     errors = '0;
   endfunction
 
@@ -179,6 +184,8 @@ class nyl_trk_engine_model;
     if (write) context_write(int'(entry.job.ctx), word);
     void'(jobs.pop_front());
     records.push_back(cpl);
+    record_writes.push_back(write);
+    record_words.push_back(write ? word : '0);
     return 1'b1;
   endfunction
 
@@ -199,6 +206,8 @@ class nyl_trk_engine_model;
       return 1'b0;
     end
     void'(records.pop_front());
+    void'(record_writes.pop_front());
+    void'(record_words.pop_front());
     return 1'b1;
   endfunction
 

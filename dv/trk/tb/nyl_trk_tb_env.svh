@@ -18,6 +18,7 @@ class nyl_trk_tb_job;
   longint unsigned submit_cycle;
   longint unsigned push_cycle;
   longint unsigned write_cycle;
+  nyl_trk_ctx_t write_word;
 endclass
 
 // =============================================================================
@@ -51,6 +52,7 @@ class nyl_trk_env;
   int status_count[8];
   int planes_count[4];
   int context_checks;
+  int context_writes;
   int max_latency;
 
   function new(virtual nyl_trk_ctrl_if ctrl_handle, virtual nyl_trk_apb_if apb_handle,
@@ -346,6 +348,8 @@ class nyl_trk_env;
     nyl_trk_cpl_t expected;
     nyl_trk_tb_job item;
     bit burst;
+    bit expect_write;
+    nyl_trk_ctx_t expect_word;
     fw.get();
     popped = 1'b0;
     got = '0;
@@ -394,9 +398,12 @@ class nyl_trk_env;
     if (model.records.size() == 0 && !model.complete(expected))
       fail($sformatf("model cannot complete tag %0d", item.job.tag));
     void'(model.head(expected));
+    expect_write = model.record_writes.size() != 0 && model.record_writes[0];
+    expect_word = (model.record_words.size() != 0) ? model.record_words[0] : '0;
     void'(model.pop());
     find_push(item);
     if (item.abort_window) check_abort_outcome(item, got);
+    check_write(item, expect_write, expect_word);
 
     records++;
     status_count[got.status]++;
@@ -448,9 +455,42 @@ class nyl_trk_env;
     end
     foreach (est_write_log[index])
     if (est_write_log[index].ctx == item.job.ctx && est_write_log[index].cycle > last_push_cycle &&
-        est_write_log[index].cycle <= item.push_cycle && item.write_cycle == 0)
+        est_write_log[index].cycle <= item.push_cycle && item.write_cycle == 0) begin
       item.write_cycle = est_write_log[index].cycle;
+      item.write_word  = est_write_log[index].word;
+    end
     last_push_cycle = item.push_cycle;
+  endfunction
+
+  // The estimator's context write of a job against the model's, and its
+  // landing in the table in the same cycle
+  function void check_write(nyl_trk_tb_job item, bit expect_write, nyl_trk_ctx_t expect_word);
+    bit landed;
+    if (item.push_cycle == 0) return;
+    if (expect_write && item.write_cycle == 0) begin
+      fail($sformatf("tag %0d wrote no context, the model writes context %0d", item.job.tag,
+                     item.job.ctx));
+      return;
+    end
+    if (!expect_write && item.write_cycle != 0) begin
+      fail($sformatf("tag %0d wrote context %0d in cycle %0d, the model writes nothing",
+                     item.job.tag, item.job.ctx, item.write_cycle));
+      return;
+    end
+    if (!expect_write) return;
+    context_writes++;
+    if (item.write_word !== expect_word)
+      fail($sformatf("tag %0d wrote context %0d as 0x%016h, the model writes 0x%016h",
+                     item.job.tag, item.job.ctx, item.write_word, expect_word));
+    landed = 1'b0;
+    foreach (table_write_log[index])
+    if (table_write_log[index].cycle == item.write_cycle &&
+        table_write_log[index].ctx == int'(item.job.ctx) &&
+        table_write_log[index].word == item.write_word)
+      landed = 1'b1;
+    if (!landed)
+      fail($sformatf("context write of tag %0d in cycle %0d did not land in that cycle",
+                     item.job.tag, item.write_cycle));
   endfunction
 
   // An abort spares a job only when its context write was issued before or
@@ -672,6 +712,7 @@ class nyl_trk_env;
     check_all_contexts();
     note($sformatf("%0d records, %0d context checks, %0d lookups (%0d with error, %0d stalled)",
                    records, context_checks, lookup_count, lookup_errors, lookup_stalls));
+    note($sformatf("%0d estimator context writes compared with the model", context_writes));
     for (int status = 0; status < 8; status++)
     if (status_count[status] != 0) note($sformatf("  %-12s %0d", StatusNames[status],
                                                   status_count[status]));
