@@ -274,6 +274,22 @@ module nyl_trk_tb;
     end
   end
 
+  // The flop array starts with one random value in every word under this
+  // simulator, so each stored bit is flipped at random before reset ends, to
+  // give the table the mixed contents of an unwritten memory in both builds
+  initial begin
+    nyl_trk_random contents;
+    int unsigned contents_seed;
+    if (!$value$plusargs("SEED=%d", contents_seed)) contents_seed = 1;
+    contents = new(contents_seed ^ 32'h5EED_C0DE);
+    @(negedge clk);
+    for (int unsigned ctx = 0; ctx < TrkContexts; ctx++) begin
+      for (int unsigned bit_index = 0; bit_index <= TrkCtxWordW; bit_index++) begin
+        if ((contents.next() & 32'd1) != 0) u_dut.u_ctx.u_table.fault_flip(ctx, bit_index);
+      end
+    end
+  end
+
   // ===========================================================================
   // Watchdog
   // ===========================================================================

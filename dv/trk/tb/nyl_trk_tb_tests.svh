@@ -310,12 +310,22 @@ task automatic test_no_context(nyl_trk_env env);
     if ($urandom_range(3) == 0) env.pop_record_any();
   end
   env.drain();
-  for (int ctx = 0; ctx < TrkContexts; ctx += 17) begin
-    nyl_trk_ctx_t word;
-    bit invalid;
-    bit perr;
-    env.ctx_read(ctx, word, invalid, perr);
-    if (!invalid) fail($sformatf("context %0d valid after reset", ctx));
+  begin
+    nyl_trk_ctx_t first_word;
+    bit differ;
+    differ = 1'b0;
+    for (int ctx = 0; ctx < TrkContexts; ctx += 17) begin
+      nyl_trk_ctx_t word;
+      bit invalid;
+      bit perr;
+      env.ctx_read(ctx, word, invalid, perr);
+      if (!invalid) fail($sformatf("context %0d valid after reset", ctx));
+      if (ctx == 0) first_word = word;
+      else if (word != first_word) differ = 1'b1;
+    end
+    // The table must start from random contents, not from a cleared memory
+    if (!differ)
+      fail($sformatf("every context read back 0x%016h before any write", first_word));
   end
   init_contexts(env, 5, 6);
   for (int index = 0; index < 6; index++)
