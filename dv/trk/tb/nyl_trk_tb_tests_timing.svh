@@ -123,7 +123,13 @@ task automatic test_latency(nyl_trk_env env);
     while (!frame.done) @(posedge env.ctrl.clk);
     last = frame.last_cycle;
     forever begin
-      env.reg_read(TrkRegCplHead0, head);
+      // The read that would pass the limit is set up exactly on it instead
+      if (cycle + 2 <= last + MaxRecordLatency && cycle + 6 > last + MaxRecordLatency) begin
+        bit slverr;
+        env.apb.read(TrkRegCplHead0, head, slverr, last + MaxRecordLatency + 1);
+      end else begin
+        env.reg_read(TrkRegCplHead0, head);
+      end
       if (head[31]) break;
       if (env.apb.setup_cycle >= last + MaxRecordLatency) begin
         fail($sformatf("no record %0d cycles after TLAST", env.apb.setup_cycle - last));
