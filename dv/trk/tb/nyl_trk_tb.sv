@@ -143,6 +143,10 @@ module nyl_trk_tb;
       push_log.push_back(push);
     end
     if (!in_reset && u_dut.hist_regs_unknown) unknown_cycles.push_back(cycle);
+    if (!in_reset && u_dut.est_ctx_rd_valid && u_dut.ctx_est_rd_ready)
+      grant_cycles.push_back(cycle);
+    if (!in_reset && u_dut.regs_ctx_cmd_valid) command_cycles.push_back(cycle);
+    if (!in_reset && u_dut.ctx_regs_cmd_done) done_cycles.push_back(cycle);
     if (!in_reset && u_dut.est_ctx_wr_valid) begin
       write_log_t write;
       write.cycle = cycle;
@@ -234,6 +238,8 @@ module nyl_trk_tb;
         lookup.offset = lookup.error ? '0 : nyl_trk_round_offset(landed_word[lookup.ctx].offset);
         lookups.push_back(lookup);
       end
+      if (lkp_if.valid && lkp_if.ready && lookup_logging)
+        accept_log.push_back('{cycle: cycle, ctx: int'(lkp_if.ctx)});
       if (lkp_if.valid && !lkp_if.ready) lookup_stalls++;
       if (!lkp_if.ready) lookup_ready_low++;
 

@@ -106,6 +106,20 @@ package nyl_trk_tb_pkg;
   write_log_t table_write_log[$];
   longint unsigned unknown_cycles[$];
 
+  // Table read port and context command events
+  longint unsigned grant_cycles[$];
+  longint unsigned command_cycles[$];
+  longint unsigned done_cycles[$];
+
+  // Accepted lookups, kept only while a test asks for them
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     ctx;
+  } accept_log_t;
+
+  bit lookup_logging;
+  accept_log_t accept_log[$];
+
   // Table contents as landed at the write port of the table
   nyl_trk_ctx_t landed_word[TrkContexts];
   bit landed_known[TrkContexts];
@@ -145,6 +159,7 @@ package nyl_trk_tb_pkg;
   `include "nyl_trk_tb_tests_sweep.svh"
   `include "nyl_trk_tb_tests_timing.svh"
   `include "nyl_trk_tb_tests_meet.svh"
+  `include "nyl_trk_tb_tests_spec.svh"
   `include "nyl_trk_tb_run.svh"
 
 endpackage

@@ -25,6 +25,14 @@ task automatic run_test(nyl_trk_env env);
     "gain_sweep":    test_gain_sweep(env);
     "meet_sweep":    test_meet_sweep(env);
     "abort_traffic": test_abort_traffic(env);
+    "statuses":      test_statuses(env);
+    "measure_pages": test_measure_pages(env);
+    "write_meet":    test_write_meet(env);
+    "read_meet":     test_read_meet(env);
+    "abort_planes":  test_abort_planes(env);
+    "backpressure":  test_backpressure(env);
+    "abort_resubmit": test_abort_resubmit(env);
+    "wdata_held":    test_wdata_held(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;

@@ -12,7 +12,7 @@
 // before its TLAST, variant 1 sends the next job's frame too and sweeps from
 // that frame's TLAST, so the next job's page waits in the abort cycle.
 task automatic abort_case(nyl_trk_env env, int variant, bit update, int offset,
-                          output bit late);
+                          output bit late, input int planes = 3, input bit check_all = 1'b1);
   nyl_trk_tb_job job;
   nyl_trk_tb_job next;
   nyl_trk_tb_job last;
@@ -26,7 +26,7 @@ task automatic abort_case(nyl_trk_env env, int variant, bit update, int offset,
 
   fill_completions(env, 15, TrkCplDepth - 1);
   drift = (1.5 + 4.0 * env.random.uniform()) * (($urandom_range(1) == 0) ? 1.0 : -1.0);
-  drifted_job(env, 1, 3, 12, drift, update, job, job_beats);
+  drifted_job(env, 1, planes, 12, drift, update, job, job_beats);
   drifted_job(env, 2, 3, 2, 2.0, 1'b1, next, next_beats);
   drifted_job(env, 3, 1, 1, 2.0, 1'b1, last, last_beats);
 
@@ -53,7 +53,8 @@ task automatic abort_case(nyl_trk_env env, int variant, bit update, int offset,
   if (frame.done && frame.last_cycle != reference)
     fail($sformatf("frame of tag %0d ended in cycle %0d, expected %0d with no gap", frame.tid,
                    frame.last_cycle, reference));
-  env.check_all_contexts();
+  if (check_all) env.check_all_contexts();
+  else for (int ctx = 1; ctx <= 3; ctx++) env.check_context(ctx);
 endtask
 
 task automatic test_abort_sweep(nyl_trk_env env);
