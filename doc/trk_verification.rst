@@ -319,8 +319,16 @@ Context read time                  ``CTX_STATUS.busy`` is clear in a read set up
                                    signal is driven from a flop. In every later cycle it is low
                                    exactly when the estimator is granted the read port, or while
                                    an APB read command is in progress
-Frame after an aborted offer       Not tested: a frame whose first beat comes after the abort cycle
-                                   while the aborted job is still offered
+Frame after an aborted offer       A frame sent after the abort cycle of its job, with no job behind,
+                                   waits with ``s_axis_tready`` low and is discarded for its tag once
+                                   the next job is offered (``abort_resubmit``)
+APB write landing                  A write to a context that the estimator does not hold lands a
+                                   fixed number of cycles after the access cycle of its ``CTX_CMD``
+                                   write, and one cycle later when the estimator writes in that
+                                   cycle
+Word of a context read             The word as it stands in the cycle of the command's table read,
+                                   the cycle before ``ctx_regs_cmd_done``, with an estimator write of
+                                   that cycle seen (microarchitecture specification, section 3.4)
 =================================  ==================================================================
 
 3.5 Running
