@@ -427,8 +427,10 @@ unless another target is named.
        section 5.4). Otherwise the page is clean. The minimum count is at
        least 1.
      - ``make trk-measure`` (pages of all ones, all zeros and 90% ones at
-       the optimum over 12 pages); ``random_jobs`` (skewed and healthy soft
-       pages against the model); model self-check
+       the optimum over 12 pages); ``measure_pages`` (the measurement's own
+       pages of every run through the engine against the model);
+       ``random_jobs`` (skewed and healthy soft pages against the model);
+       model self-check
    * - T3
      - Pairing e10 and e01 of one level on a three-plane page threw most of
        the information away, so a level 0.4 sigma off had about 4 counts on
@@ -438,8 +440,11 @@ unless another target is named.
      - A three-plane page fits both lines with one slope by least squares
        over every used side and takes the crossing, with two serial divides
        per page and without the context's sigma.
-     - ``make trk-measure`` (three-plane tracking); ``random_jobs``
-       (three-plane pages against the model); estimator unit test
+     - ``make trk-measure`` (three-plane tracking); ``measure_pages``
+       (the measurement's three-plane pages through the engine against the
+       model); ``random_jobs`` (three-plane pages against the model);
+       estimator unit test (``dv/trk/unit/est``, run by its own makefile
+       and not by ``make test``)
    * - T4
      - An APB context write held until the estimator's write landed hung APB
        when the job wrote nothing, and with a full completion queue a held
@@ -452,7 +457,11 @@ unless another target is named.
        pushed and lands before the next estimator read of that context, and
        the outcome of a read in the cycle of a write is specified.
      - ``write_sweep`` (a context write in every cycle around a job's read
-       and write, with a full completion queue), ``meet_sweep``
+       and write, with a full completion queue), ``meet_sweep``,
+       ``read_meet`` (a context read in every cycle around a job's read and
+       write), ``write_meet`` (a write to another context meeting the
+       estimator's write), ``wdata_held`` (the staged word rewritten under a
+       held write)
    * - T5
      - The valid flag of a context lived in SRAM, which reset does not
        clear, so from power-up contents about one context in four looked
@@ -462,7 +471,8 @@ unless another target is named.
        landing APB write. A lookup of an invalid context flags an error and
        a job on it ends NO_CONTEXT without an update.
      - ``no_context`` and ``reset`` (lookups and jobs after reset from
-       random memory contents), ``parity``
+       random memory contents, whose words must differ), ``parity``,
+       ``statuses`` (``NO_CONTEXT`` and ``PARITY_ERROR`` records)
    * - T6
      - Abort had no cut-off at the context write. With a full completion
        queue, a job that had updated its context and waited with its
@@ -471,8 +481,10 @@ unless another target is named.
      - medium
      - A job whose context write was issued in or before the abort cycle
        completes with its own status. Every other job writes nothing.
-     - ``abort_sweep`` (an abort in every cycle of the estimator's job, with
-       a full completion queue)
+     - ``abort_sweep`` and ``abort_planes`` (an abort in every cycle of the
+       estimator's job of three, one and two planes, with a full completion
+       queue); ``statuses`` (an abort in the cycle of the context write and
+       in the cycle before it)
    * - T7
      - An abort that left no job waiting set TREADY low, so the rest of the
        frame being discarded stuck on the bus until the next submit.

@@ -59,8 +59,10 @@ of the first one that fails. The job queue and the completion queue hold 8
 entries each. The testbench reports the outcome of the offered job's frame
 (counted, with its counts, wrong length or aborted), and ``complete`` then
 retires the oldest job through the estimator against the current context
-state and pushes its record. Jobs aborted before they were offered are passed
-over by the offer, as the input unit takes them without a frame.
+state and pushes its record. Each queued record keeps whether its job wrote
+the context and the word written, for the testbench's write check. Jobs
+aborted before they were offered are passed over by the offer, as the input
+unit takes them without a frame.
 
 Choices that depend on timing are inputs from the testbench, which judges
 them from observed behaviour. The model is told when an APB context write has
@@ -227,7 +229,9 @@ Lookup checker         Expects a response exactly 3 cycles after every accepted 
                        ``lkp_ready`` against the users of the table read port.
 Firmware               Job staging and submit, completion pop, abort, context read and write
                        commands with ``CTX_STATUS`` polling, interrupt enables.
-Scoreboard             Compares every completion record with the model, in order. At the
+Scoreboard             Compares every completion record with the model, in order, and
+                       every context write of the estimator with the model's word, which
+                       must land in the table in the cycle of the write. At the
                        end of every test, and after each case of the sweeps, it reads every
                        context word through ``CTX_CMD`` and compares the word, the valid flag
                        and the parity result with the model, and compares ``ERR_STATUS``.
@@ -252,11 +256,12 @@ Signal                                                  Use
 ``wr_data``)                                            write, for lookups and held writes
 ``est_regs_cpl_valid``, ``est_regs_cpl``                Push cycle of each record, for aborts and
                                                         the requests that meet a push
-``est_ctx_wr_valid``, ``est_ctx_wr_ctx``                Context write cycle, for aborts
+``est_ctx_wr_valid``, ``est_ctx_wr_ctx``,               Context write cycle and word, for aborts
+``est_ctx_wr_word``                                     and the write check
 ``hist_regs_unknown``                                   Event cycle of ``UNKNOWN_FRAME``, for a
                                                         clear that meets it
 ``est_ctx_rd_valid``, ``ctx_est_rd_ready``,             Users of the table read port, for the
-``regs_ctx_cmd_valid``, ``regs_ctx_cmd``,               ``lkp_ready`` rule
+``regs_ctx_cmd_valid``, ``regs_ctx_cmd``,               ``lkp_ready`` rule and the read meets
 ``ctx_regs_cmd_done``
 Unit signals of the microarchitecture specification,    Cover points only
 section 3
@@ -271,6 +276,12 @@ Parity faults are injected through ``fault_flip`` of ``nyl_ram_1r1w`` at
 ``u_dut.u_ctx.u_table``, between clock edges, in both configurations. The
 flipped bit is applied to the model's word too, because a context read
 returns the stored word.
+
+Verilator starts every word of the minimal build's flop array with one and
+the same random value. Before reset ends, the testbench therefore flips each
+stored bit of the table at random through ``fault_flip``, seeded from the
+run's seed, so that both builds start from mixed random contents.
+``no_context`` checks that the words read back before any write differ.
 
 3.3 Sweeps
 ----------
@@ -368,7 +379,8 @@ Test                Checks                                                      
                     interrupt
 ``pop_empty``       Pop of an empty queue, head registers reading zero
 ``no_context``      Lookups and jobs after reset from random memory contents,           T5
-                    ``NO_CONTEXT``, context reads with ``invalid`` set
+                    ``NO_CONTEXT``, context reads with ``invalid`` set and differing
+                    words
 ``parity``          Data and parity bit flips: lookup error, ``PARITY_ERROR``,
                     ``perr`` on read, repair by an APB write
 ``lookup_updates``  Lookups in every cycle on the contexts that jobs and writes
@@ -378,7 +390,8 @@ Test                Checks                                                      
                     cycle after ``rst_n`` rises and an APB read started there or in
                     progress across the reset
 ``abort_sweep``     Abort in every cycle around the estimator's job with a full         T6
-                    completion queue, with and without the next page waiting
+                    completion queue, with and without the next page waiting, for a
+                    three-plane job
 ``abort_traffic``   Aborts at random points of random traffic, with the abort outcome
                     of every job checked against its push and write cycles
 ``abort_frame``     Abort in the cycle of a frame's first beat and later in the frame,  T7
@@ -391,19 +404,52 @@ Test                Checks                                                      
                     estimator's cycles per job
 ``throughput``      Frames of 16 to 48 columns back to back, at most two cycles lost
                     at each boundary
-``latency``         Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, lookups in
-                    every cycle
+``latency``         Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, with a
+                    read set up exactly 100 cycles after TLAST when the record is
+                    late, lookups in every cycle
 ``gain_sweep``      Updates at every gain shift with positive and negative              T9
                     differences, steps clipped by ``max_step``
 ``meet_sweep``      Submit with 8 jobs outstanding, submit of the oldest job's tag and
                     pop of the record ahead, each in every cycle around the oldest
                     job's record push, and an ``ERR_STATUS`` clear in the cycles
                     around a new ``UNKNOWN_FRAME`` event
+``statuses``        Each of the eight statuses from a page drawn for it, checked        T5, T6
+                    besides the record: ``NO_CONTEXT`` on contexts never written,
+                    ``PARITY_ERROR`` after an injected bit flip, ``INPUT_ERROR`` from
+                    short and long frames, ``ABORTED`` before the frame, and an abort
+                    in the cycle of the context write (own status) and in the cycle
+                    before it (``ABORTED``), for each plane count
+``measure_pages``   The runs of ``make trk-measure`` (hard read, three planes, the six  T2, T3
+                    skewed runs, all with drift) replayed with its seeds, two contexts
+                    of each tracking run and one of each skewed run, from a first
+                    context set by the seed, through the engine, each page read at
+                    the level that the context's lookup gives, records and words
+                    compared with the model and with the measurement's record
+``write_meet``      APB write to another context landing in each cycle around the       T4
+                    estimator's write, one cycle later exactly when it meets it, and
+                    lookups of that context accepted in its landing cycle
+``read_meet``       APB context read in every cycle from before the estimator's read    T4
+                    grant to after its write, lookups of that context in every cycle:
+                    word as of its table read, ``busy`` clear in a read set up 4
+                    cycles after the access cycle, one cycle later with no lookup
+                    accepted when the estimator takes the read port first
+``abort_planes``    As ``abort_sweep`` with one- and two-plane jobs                     T6
+``backpressure``    Random jobs in phases of random pop rate, stream gaps, APB idle
+                    cycles and firmware pauses, with the completion queue seen full
+                    and input beats held back by ``s_axis_tready``
+``abort_resubmit``  Abort in mid-frame and a submit before the discarded frame's
+                    TLAST, the new job matched to the next frame, the frame of a job
+                    aborted before it waiting and then discarded for its tag, and an
+                    ``ABORT`` write with a strobe clear refused without aborting
+``wdata_held``      ``CTX_WDATA0`` and ``CTX_WDATA1`` rewritten while a write to the    T4
+                    held context waits, the word taken with the command landing after
+                    the push, and ``CTX_CMD`` and ``CPL_POP`` writes with a strobe
+                    clear refused without effect
 ==================  ==================================================================  ======
 
-Every test also checks every lookup response, the APB timing and the
-reset window, and ends with the comparison of every context word, the valid
-flags and ``ERR_STATUS``.
+Every test also checks every lookup response, every context write of the
+estimator, the APB timing and the reset window, and ends with the comparison
+of every context word, the valid flags and ``ERR_STATUS``.
 
 4.2 Cover points
 ----------------

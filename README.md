@@ -233,8 +233,9 @@ them alone.
 
 The engine's figures are given in the table below. The tracking figures come
 from the bit-exact model with the page model of its testbench, drift added
-and sigma mapped to 16 DAC steps, and the RTL matches the model on every
-record and context word of `make test-trk`.
+and sigma mapped to 16 DAC steps. The RTL matches the model on every
+record and context write of `make test-trk`, which also runs a sample of the
+measurement's own pages through the engine (`measure_pages`).
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
