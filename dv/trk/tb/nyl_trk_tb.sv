@@ -143,6 +143,10 @@ module nyl_trk_tb;
       push_log.push_back(push);
     end
     if (!in_reset && u_dut.hist_regs_unknown) unknown_cycles.push_back(cycle);
+    if (!in_reset && u_dut.est_ctx_rd_valid && u_dut.ctx_est_rd_ready)
+      grant_cycles.push_back(cycle);
+    if (!in_reset && u_dut.regs_ctx_cmd_valid) command_cycles.push_back(cycle);
+    if (!in_reset && u_dut.ctx_regs_cmd_done) done_cycles.push_back(cycle);
     if (!in_reset && u_dut.est_ctx_wr_valid) begin
       write_log_t write;
       write.cycle = cycle;
@@ -234,6 +238,8 @@ module nyl_trk_tb;
         lookup.offset = lookup.error ? '0 : nyl_trk_round_offset(landed_word[lookup.ctx].offset);
         lookups.push_back(lookup);
       end
+      if (lkp_if.valid && lkp_if.ready && lookup_logging)
+        accept_log.push_back('{cycle: cycle, ctx: int'(lkp_if.ctx)});
       if (lkp_if.valid && !lkp_if.ready) lookup_stalls++;
       if (!lkp_if.ready) lookup_ready_low++;
 
@@ -270,6 +276,22 @@ module nyl_trk_tb;
       landed_perr[request.ctx] = 1'b1;
       if (request.bit_index < TrkCtxWordW) begin
         landed_word[request.ctx][request.bit_index] = !landed_word[request.ctx][request.bit_index];
+      end
+    end
+  end
+
+  // The flop array starts with one random value in every word under this
+  // simulator, so each stored bit is flipped at random before reset ends, to
+  // give the table the mixed contents of an unwritten memory in both builds
+  initial begin
+    nyl_trk_random contents;
+    int unsigned contents_seed;
+    if (!$value$plusargs("SEED=%d", contents_seed)) contents_seed = 1;
+    contents = new(contents_seed ^ 32'h5EED_C0DE);
+    @(negedge clk);
+    for (int unsigned ctx = 0; ctx < TrkContexts; ctx++) begin
+      for (int unsigned bit_index = 0; bit_index <= TrkCtxWordW; bit_index++) begin
+        if ((contents.next() & 32'd1) != 0) u_dut.u_ctx.u_table.fault_flip(ctx, bit_index);
       end
     end
   end
