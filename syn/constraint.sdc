@@ -26,11 +26,13 @@ set clk_period  2604
 # of nyl_cnu at Z = 16 spans 220 ps to 327 ps at BC after clock tree
 # synthesis, and 180 ps left every input below its hold margin. The tracking
 # engine has not been laid out. Its 7,000 flops on a 143 um die are taken at
-# 150 ps, above the tree of nyl_ingest (67 ps to 151 ps) and below nyl_jobq,
-# whose hold repair at 180 ps worked on output ports only.
+# 150 ps, above the tree of nyl_ingest (67 ps to 151 ps). The routed
+# nyl_jobq, timed with 180 ps, had a tree of about 110 ps to 120 ps at BC
+# and missed hold by 11.8 ps at BC on flop-to-output paths. Timed again with
+# 120 ps, the same layout holds with +14.0 ps at WC and +37.2 ps at BC.
 set insertion_delays {
   nyl_top         450
-  nyl_jobq        180
+  nyl_jobq        120
   nyl_ingest      100
   nyl_core        250
   nyl_sched       120
