@@ -24,12 +24,12 @@ COV_TOP   := $(foreach run,$(COV_RUNS),$(TEST_DIR)/$(run).dat)
 # with COV_DATA += and a rule that makes them.
 COV_DATA += $(COV_TOP)
 
-.PHONY: coverage
+.PHONY: coverage coverage-trk
 
 # make coverage reuses the data of the last make test. Missing or stale data
 # is made by the same targets that make test runs. The builds name sources
 # relative to ROOT, so the annotation and the report run from there.
-coverage: $$(COV_DATA)
+coverage: $$(COV_DATA) coverage-trk
 	mkdir -p $(COV_DIR)
 	for data in $(COV_DATA); do \
 	  test -s $$data || { echo "coverage: no data in $$data"; exit 1; }; \
@@ -46,3 +46,28 @@ coverage: $$(COV_DATA)
 # TOP_DONE and only needs checking
 $(COV_TOP): $(TOP_DONE)
 	@test -s $@ || { echo "coverage: run $(basename $(notdir $@)) left no data"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Tracking engine
+# -----------------------------------------------------------------------------
+
+# The engine's list leaves its data in COV_TRK_DATA, set by dv/trk/trk.mk. It
+# is merged apart from the decoder's and reported over the engine's file list
+# and checker list, both read when the report runs.
+COV_TRK_DIR := $(COV_DIR)/trk
+
+coverage-trk: $$(COV_TRK_DATA)
+	mkdir -p $(COV_TRK_DIR)
+	test -n "$(COV_TRK_DATA)" || { echo "coverage: no tracking engine runs listed"; exit 1; }
+	for data in $(COV_TRK_DATA); do \
+	  test -s $$data || { echo "coverage: no data in $$data"; exit 1; }; \
+	done
+	verilator_coverage --write $(COV_TRK_DIR)/merged.dat $(COV_TRK_DATA)
+	rm -rf $(COV_TRK_DIR)/annotated
+	cd $(ROOT) && verilator_coverage --annotate $(COV_TRK_DIR)/annotated \
+	  $(COV_TRK_DIR)/merged.dat > /dev/null
+	cd $(ROOT) && $(COV_REPORT) --root $(ROOT) --data $(COV_TRK_DIR)/merged.dat \
+	  --exclusions $(COV_HERE)/exclusions --file-list $(ROOT)/rtl/nyl_trk.f \
+	  --checker-list $(ROOT)/rtl/nyl_trk_checkers.f --cover-dir dv/trk/tb \
+	  --min-lines $(COV_MIN) --min-branches $(COV_MIN) \
+	  $(foreach run,$(COV_TRK_KNOWN),--left-out $(run)) | tee $(COV_TRK_DIR)/report.txt

@@ -47,7 +47,7 @@ def parse_data(path):
 
 
 def parse_exclusions(path):
-    """Read '<file> | <kind> | <text on the line> | <reason>' lines."""
+    """Read '[<file list>:]<file> | <kind> | <text on the line> | <reason>' lines."""
     rules = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         line = raw.strip()
@@ -56,7 +56,8 @@ def parse_exclusions(path):
         fields = [field.strip() for field in line.split("|")]
         if len(fields) != 4 or not all(fields) or fields[1] not in KINDS:
             raise DataError(f"{path}:{number}: expected '<file> | <kind> | <text> | <reason>'")
-        rules.append({"number": number, "file": fields[0], "kind": fields[1],
+        scope, _, name = fields[0].rpartition(":")
+        rules.append({"number": number, "scope": scope, "file": name, "kind": fields[1],
                       "text": fields[2], "reason": fields[3], "points": 0})
     return rules
 
@@ -69,6 +70,29 @@ def kinds_of(key):
     if key[3] in BRANCH_TYPES or key[4] in BRANCH_ARMS:
         kinds.append("branch")
     return kinds
+
+
+def read_list(path):
+    """File names of a Verilator file list, options left out."""
+    listed = set()
+    for line in path.read_text().splitlines():
+        entry = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if entry and not entry.startswith(("+", "-")):
+            listed.add(Path(entry).name)
+    return listed
+
+
+def cover_name(keys, checker):
+    """Cover point name within the cover module, or within the checker for a
+    checker's point, so that the instances of a checker are merged."""
+    name = keys.get("h", keys.get("o", "")).replace("__DOT__", ".")
+    if checker:
+        return name.rsplit(".", 1)[-1] if "." in name else name
+    name = name.split("u_cover.", 1)[-1]
+    for top in ("nyl_tb.", "nyl_trk_tb."):
+        if name.startswith(top):
+            name = name[len(top):]
+    return name
 
 
 def percent(hit, total):
@@ -85,24 +109,29 @@ def main():
     parser.add_argument("--left-out", action="append", default=[])
     parser.add_argument("--file-list", type=Path, required=True,
                         help="file list of rtl/ naming the counted sources")
+    parser.add_argument("--cover-dir", type=Path, action="append", default=[],
+                        help="testbench folder whose cover points count, dv/tb unless given")
+    parser.add_argument("--checker-list", type=Path,
+                        help="file list of rtl/ naming the checkers whose cover points count")
     args = parser.parse_args()
 
     rtl = (args.root / "rtl").resolve()
-    tb = (args.root / "dv" / "tb").resolve()
+    cover_dirs = [(args.root / folder).resolve() for folder in args.cover_dir or [Path("dv/tb")]]
     errors = []
 
-    # Counted sources: the design files of one block's file list
+    # Counted sources: the design files of one block's file list, and the
+    # checkers of its checker list, both read at every run
     try:
-        listed = set()
-        for line in args.file_list.read_text().splitlines():
-            entry = line.split("//", 1)[0].split("#", 1)[0].strip()
-            if entry and not entry.startswith(("+", "-")):
-                listed.add(Path(entry).name)
+        listed = read_list(args.file_list)
+        checkers = read_list(args.checker_list) if args.checker_list else set()
     except (OSError, UnicodeDecodeError) as error:
         print(f"coverage: {error}")
         return 2
     if not listed:
         print(f"coverage: no source in {args.file_list}")
+        return 2
+    if args.checker_list and not checkers:
+        print(f"coverage: no checker in {args.checker_list}")
         return 2
 
     # Points merged over instances and builds by source position
@@ -119,12 +148,11 @@ def main():
                 key = (source.name, int(keys["l"]), keys.get("n", ""), point_type,
                        keys.get("o", ""))
                 points[key] = points.get(key, 0) + count
-            elif point_type in COVER_TYPES and tb in source.parents:
-                name = keys.get("h", keys.get("o", ""))
-                name = name.replace("__DOT__", ".").split("u_cover.", 1)[-1]
-                if name.startswith("nyl_tb."):
-                    name = name[len("nyl_tb."):]
-                key = (source.name, name)
+            elif point_type in COVER_TYPES:
+                checker = source.parent == rtl and source.name in checkers
+                if not checker and not any(folder in source.parents for folder in cover_dirs):
+                    continue
+                key = (source.name, cover_name(keys, checker))
                 covers[key] = covers.get(key, 0) + count
         rules = parse_exclusions(args.exclusions)
     except (OSError, UnicodeDecodeError, DataError) as error:
@@ -149,6 +177,18 @@ def main():
     for rule in rules:
         text = sources.get(rule["file"])
         where = f"{args.exclusions.name}:{rule['number']}"
+        # The exclusions of both blocks share one file, so a rule on another
+        # block's source, or scoped to another block's file list, is passed
+        # over, but only when that source and list exist
+        if rule["scope"] and not (rtl / rule["scope"]).is_file():
+            errors.append(f"{where}: no file list {rule['scope']} in rtl/")
+            continue
+        if not (rtl / rule["file"]).is_file():
+            errors.append(f"{where}: no RTL file {rule['file']}")
+            continue
+        if rule["scope"] and rule["scope"] != args.file_list.name or \
+                text is None and rule["file"] not in listed:
+            continue
         if text is None:
             errors.append(f"{where}: no counted RTL file {rule['file']}")
             continue
@@ -183,7 +223,7 @@ def main():
         if name not in table and any(PROCESS.match(line) for line in text):
             errors.append(f"no points recorded for {name}")
 
-    print("Line and branch coverage of the RTL, checkers excluded")
+    print(f"Line and branch coverage of {args.file_list.name}, checkers excluded")
     print(f"{'file':<24} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excluded':>9}")
     total = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
     for name in sorted(table):
@@ -210,13 +250,29 @@ def main():
             print(f"  {key[0]}:{key[1]} {'/'.join(kinds_of(key)):<11} {key[4]:<9} {source}")
 
     # Cover points of the test plan
-    print("\nCover points of the testbench")
+    print("\nCover points of the testbench" + (" and checkers" if checkers else ""))
     unhit = 0
     for key in sorted(covers):
         print(f"  {covers[key]:>10}  {key[0]} {key[1]}")
         unhit += covers[key] == 0
+        # The simulator merges the instances of a cover in a generate loop
+        if "*" in key[1]:
+            errors.append(f"cover point {key[1]} of {key[0]} merges the instances of a loop")
     if not covers:
         errors.append("no testbench cover points in the data")
+
+    # A checker or cover module that holds cover properties must have left them
+    expected = {(rtl / name) for name in checkers}
+    for folder in cover_dirs:
+        expected.update(folder.glob("*.sv"))
+    for path in sorted(expected):
+        try:
+            holds = "cover property" in path.read_text()
+        except OSError as error:
+            errors.append(f"{path.name}: {error}")
+            continue
+        if holds and not any(key[0] == path.name for key in covers):
+            errors.append(f"no cover points recorded for {path.name}")
 
     for run in args.left_out:
         print(f"left out: run {run}, listed as known to fail")

@@ -27,13 +27,18 @@ minimal_TRK   :=
 TRK_SIM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_trk_tb \
                  -CFLAGS -O2
 
+# The test builds carry line, branch and cover points beside the assertions,
+# so one pass of the list gives the results of make test-trk and the data of
+# make coverage. A build that keeps no data can clear TRK_COVER.
+TRK_COVER := --coverage-line --coverage-user $(ROOT)/dv/coverage/nyl_trk_cover.vlt
+
 TRK_SIM_SOURCES := $(wildcard $(ROOT)/rtl/nyl_trk*.sv $(ROOT)/rtl/nyl_trk*.f \
                               $(ROOT)/rtl/nyl_ram_*.sv $(ROOT)/rtl/nyl_rst_sync.sv \
                               $(ROOT)/rtl/nyl_popcount.sv $(ROOT)/rtl/nyl_ram_1r1w_checker.sv \
                               $(ROOT)/dv/trk/tb/*.sv $(ROOT)/dv/trk/tb/*.svh \
                               $(ROOT)/dv/trk/tb/*.f $(ROOT)/dv/trk/tb/*.vlt \
                               $(ROOT)/dv/trk/model/*.sv $(ROOT)/dv/trk/model/*.svh \
-                              $(ROOT)/dv/macros/*.sv) \
+                              $(ROOT)/dv/macros/*.sv $(ROOT)/dv/coverage/nyl_trk_cover.vlt) \
                    $(ROOT)/dv/trk/trk.mk
 
 .PHONY: trk-build test-trk sim-run-trk
@@ -46,7 +51,7 @@ trk-build: $(foreach config,$(TRK_CONFIGS),$(TRK_SIM_DIR)/$(config)/Vnyl_tb)
 
 $(TRK_SIM_DIR)/%/Vnyl_tb: $(TRK_SIM_SOURCES)
 	mkdir -p $(TRK_SIM_DIR)/$*
-	verilator $(TRK_SIM_FLAGS) $($*_TRK) -Mdir $(TRK_SIM_DIR)/$* -o Vnyl_tb \
+	verilator $(TRK_SIM_FLAGS) $($*_TRK) $(TRK_COVER) -Mdir $(TRK_SIM_DIR)/$* -o Vnyl_tb \
 	  $(ROOT)/dv/trk/tb/nyl_trk_tb.vlt -F $(ROOT)/rtl/nyl_trk.f \
 	  -F $(ROOT)/rtl/nyl_trk_checkers.f -F $(ROOT)/dv/trk/tb/nyl_trk_tb.f \
 	  > $(TRK_SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(TRK_SIM_DIR)/$*/build.log; exit 1; }
@@ -55,14 +60,41 @@ $(TRK_SIM_DIR)/%/Vnyl_tb: $(TRK_SIM_SOURCES)
 # Runs
 # -----------------------------------------------------------------------------
 
-test-trk: test-trk-model trk-build
-	$(PYTHON) $(ROOT)/dv/tools/run_tests.py --list $(ROOT)/dv/trk/tests/trk.list \
-	  --sim-dir $(TRK_SIM_DIR) --log-dir $(TRK_TEST_DIR) --cases $(ROOT)/dv/trk/tests \
-	  --root $(ROOT) --jobs $(TRK_JOBS) --timeout $(TRK_TIMEOUT)
+# A complete pass of the list leaves TRK_DONE beside the logs and a coverage
+# data file per passing run. make test-trk runs the list every time, while
+# make coverage runs it only when no pass is newer than the builds.
+TRK_LIST := $(ROOT)/dv/trk/tests/trk.list
+TRK_DONE := $(TRK_TEST_DIR)/trk.done
+TEST_GOALS += test-trk
 
-# One run, for example: make sim-run-trk TEST=abort_sweep SEED=3
+test-trk: test-trk-model $(TRK_DONE)
+
+$(TRK_DONE): $(foreach config,$(TRK_CONFIGS),$(TRK_SIM_DIR)/$(config)/Vnyl_tb) $(TRK_LIST) \
+             $$(TEST_FORCE)
+	rm -f $@
+	$(PYTHON) $(ROOT)/dv/tools/run_tests.py --list $(TRK_LIST) \
+	  --sim-dir $(TRK_SIM_DIR) --log-dir $(TRK_TEST_DIR) --cases $(ROOT)/dv/trk/tests \
+	  --root $(ROOT) --jobs $(TRK_JOBS) --timeout $(TRK_TIMEOUT) --coverage
+	touch $@
+
+# One run, for example: make sim-run-trk TEST=abort_sweep SEED=3. Its
+# coverage data goes to sim-run.dat, apart from the data of the list.
 sim-run-trk: $(TRK_SIM_DIR)/$(TRK_CFG)/Vnyl_tb
 	mkdir -p $(TRK_TEST_DIR)
 	cd $(ROOT) && $(TRK_SIM_DIR)/$(TRK_CFG)/Vnyl_tb +TEST=$(TEST) +SEED=$(SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(TRK_TEST_DIR)/sim-run.dat \
 	  | tee $(TRK_TEST_DIR)/$(TRK_CFG)_$(TEST)_$(SEED).log
+
+# -----------------------------------------------------------------------------
+# Coverage data
+# -----------------------------------------------------------------------------
+
+# One file per run, as for the decoder's list. make coverage merges them apart
+# from the decoder's data, because the two blocks share the memory wrappers.
+COV_TRK_RUNS  := $(shell sed 's/\#.*//' $(TRK_LIST) | awk 'NF >= 3 && !/known:/ {print $$1 "_" $$2 "_" $$3}')
+COV_TRK_KNOWN := $(shell sed 's/\#.*//' $(TRK_LIST) | awk 'NF >= 3 && /known:/ {print $$1 "_" $$2 "_" $$3}')
+COV_TRK_DATA  := $(foreach run,$(COV_TRK_RUNS),$(TRK_TEST_DIR)/$(run).dat)
+
+$(COV_TRK_DATA): $(TRK_DONE)
+	@test -s $@ || { echo "coverage: run $(basename $(notdir $@)) left no data"; exit 1; }
