@@ -122,6 +122,11 @@ module nyl_trk_tb_cover
     end
   end
 
+  logic abort_one_beat;
+
+  assign abort_one_beat = abort && tvalid && tready && tlast && !in_frame_q && offer_valid &&
+      tid == offer.job.tag;
+
   // A lookup or table read of the context written in the same cycle
   logic forwarded_read;
   logic pop_access;
@@ -136,17 +141,45 @@ module nyl_trk_tb_cover
   // Cover points
   // ===========================================================================
 
-  for (genvar status = 0; status < 8; status++) begin : gen_status
-    status_c :
-    cover property (@(posedge clk) disable iff (in_reset)
-                    cpl_valid && cpl.status == nyl_trk_status_e'(status));
-  end
+  // One property per value, because the simulator merges the instances of a
+  // cover in a generate loop into one coverage point
+  status_updated_c :
+  cover property (@(posedge clk) disable iff (in_reset) cpl_valid && cpl.status == TrkUpdated);
 
-  for (genvar planes = 1; planes <= TrkMaxPlanes; planes++) begin : gen_planes
-    planes_c :
-    cover property (@(posedge clk) disable iff (in_reset)
-                    page_valid && page_ready && page.job.planes == 2'(planes));
-  end
+  status_clean_c :
+  cover property (@(posedge clk) disable iff (in_reset) cpl_valid && cpl.status == TrkClean);
+
+  status_one_sided_c :
+  cover property (@(posedge clk) disable iff (in_reset) cpl_valid && cpl.status == TrkOneSided);
+
+  status_no_update_c :
+  cover property (@(posedge clk) disable iff (in_reset) cpl_valid && cpl.status == TrkNoUpdate);
+
+  status_no_context_c :
+  cover property (@(posedge clk) disable iff (in_reset) cpl_valid && cpl.status == TrkNoContext);
+
+  status_input_error_c :
+  cover property (@(posedge clk) disable iff (in_reset)
+                  cpl_valid && cpl.status == TrkInputError);
+
+  status_parity_error_c :
+  cover property (@(posedge clk) disable iff (in_reset)
+                  cpl_valid && cpl.status == TrkParityError);
+
+  status_aborted_c :
+  cover property (@(posedge clk) disable iff (in_reset) cpl_valid && cpl.status == TrkAborted);
+
+  planes_1_c :
+  cover property (@(posedge clk) disable iff (in_reset)
+                  page_valid && page_ready && page.job.planes == 2'd1);
+
+  planes_2_c :
+  cover property (@(posedge clk) disable iff (in_reset)
+                  page_valid && page_ready && page.job.planes == 2'd2);
+
+  planes_3_c :
+  cover property (@(posedge clk) disable iff (in_reset)
+                  page_valid && page_ready && page.job.planes == 2'd3);
 
   // Abort at each phase of a job
   abort_queued_c :
@@ -192,6 +225,10 @@ module nyl_trk_tb_cover
   long_frame_c :
   cover property (@(posedge clk) disable iff (in_reset) long_frame);
 
+  // One-beat frame of the offered job, taken in the abort cycle
+  abort_one_beat_c :
+  cover property (@(posedge clk) disable iff (in_reset) abort_one_beat);
+
   // ===========================================================================
   // Hit counts
   // ===========================================================================
@@ -213,6 +250,7 @@ module nyl_trk_tb_cover
   int wrong_tag_hits;
   int short_frame_hits;
   int long_frame_hits;
+  int abort_one_beat_hits;
 
   always @(posedge clk) begin
     apb_done_q <= !in_reset && psel && penable && pready;
@@ -232,6 +270,7 @@ module nyl_trk_tb_cover
       if (unknown) wrong_tag_hits++;
       if (short_frame) short_frame_hits++;
       if (long_frame) long_frame_hits++;
+      if (abort_one_beat) abort_one_beat_hits++;
     end
   end
 
@@ -244,6 +283,7 @@ module nyl_trk_tb_cover
                             pop_push_hits, wrong_tag_hits)};
     text = {text, $sformatf(" short_frame=%0d long_frame=%0d", short_frame_hits,
                             long_frame_hits)};
+    text = {text, $sformatf(" abort_one_beat=%0d", abort_one_beat_hits)};
     $display("%s", text);
   end
 
