@@ -21,6 +21,7 @@ COVER_TYPES = ("user", "covergroup")
 KINDS = ("line", "branch", "both", "function")
 PROCESS = re.compile(r"^\s*(always\w*|assign)\b")
 ENTRY = re.compile(r"^C '(.*)' (\d+)$")
+COVER_PROPERTY = re.compile(r"\bcover\s+property\b")
 
 
 class DataError(Exception):
@@ -261,18 +262,22 @@ def main():
     if not covers:
         errors.append("no testbench cover points in the data")
 
-    # A checker or cover module that holds cover properties must have left them
+    # A checker or cover module must have left a point for each of its cover
+    # properties
     expected = {(rtl / name) for name in checkers}
     for folder in cover_dirs:
         expected.update(folder.glob("*.sv"))
     for path in sorted(expected):
         try:
-            holds = "cover property" in path.read_text()
+            text = "\n".join(line.split("//", 1)[0] for line in path.read_text().splitlines())
         except OSError as error:
             errors.append(f"{path.name}: {error}")
             continue
-        if holds and not any(key[0] == path.name for key in covers):
-            errors.append(f"no cover points recorded for {path.name}")
+        properties = len(COVER_PROPERTY.findall(text))
+        recorded = sum(1 for key in covers if key[0] == path.name)
+        if recorded < properties:
+            errors.append(f"{path.name} holds {properties} cover properties and left {recorded} "
+                          "points")
 
     for run in args.left_out:
         print(f"left out: run {run}, listed as known to fail")
