@@ -191,8 +191,8 @@ context words, lookup results, submit outcomes and sticky bits come from the
 reference model ``nyl_trk_model_pkg`` and its page model. No expected value is
 taken from the design. The testbench is written in plain SystemVerilog
 classes on virtual interfaces and is built with Verilator 5.052 with
-assertions on, and every run starts from random initial state
-(``+verilator+rand+reset+2``).
+assertions, line and branch coverage and cover points on (section 4.3), and
+every run starts from random initial state (``+verilator+rand+reset+2``).
 
 The testbench is built in two configurations, given in the table below.
 
@@ -329,9 +329,10 @@ Frame after an aborted offer       Not tested: a frame whose first beat comes af
 ``make test-trk`` runs the model self-check, builds both configurations
 under ``build/trk`` and runs the list ``dv/trk/tests/trk.list`` with
 ``dv/tools/run_tests.py``. A run passes on a clean exit whose last result
-line is ``TEST PASSED``. ``make sim-run-trk TEST=<name> SEED=<n>`` runs one
-test, and ``TRK_CFG=minimal`` selects the flop build. ``+COUNT=<n>`` scales
-the number of jobs or sweep cases of a test.
+line is ``TEST PASSED`` and a coverage data file. ``make sim-run-trk
+TEST=<name> SEED=<n>`` runs one test, and ``TRK_CFG=minimal`` selects the
+flop build. ``+COUNT=<n>`` scales the number of jobs or sweep cases of a
+test.
 
 4. Test plan
 ============
@@ -391,6 +392,11 @@ Test                Checks                                                      
                     pop of the record ahead, each in every cycle around the oldest
                     job's record push, and an ``ERR_STATUS`` clear in the cycles
                     around a new ``UNKNOWN_FRAME`` event
+``offset_limits``   Lookups in every cycle of words whose offsets round beyond +127
+                    and to -128 DAC steps, then two- and three-plane jobs with their
+                    outer levels at -128 and +127, pages drifted by 2 or 24 steps
+``abort_one_beat``  One-beat frame of the offered job whose beat arrives in the abort
+                    cycle, followed by a job whose frame must be matched
 ==================  ==================================================================  ======
 
 Every test also checks every lookup response, the APB timing and the
@@ -402,13 +408,15 @@ flags and ``ERR_STATUS``.
 
 The cover points of ``nyl_trk_tb_cover`` are given in the table below. Each
 point is also counted, and the counts are printed on a ``COVER`` line at the
-end of every run.
+end of every run. A point per status and per plane count is written out,
+because Verilator merges the instances of a cover property in a generate
+loop into one coverage point.
 
 ======================  =========================================================================
 Cover point             Event
 ======================  =========================================================================
-``status_c``            A record pushed with each of the eight statuses
-``planes_c``            A page of each plane count handed to the estimator
+``status_<status>_c``   A record pushed with the status, one point for each of the eight
+``planes_<n>_c``        A page of 1, 2 or 3 planes handed to the estimator
 ``abort_queued_c``      Abort while a job is offered and its frame has not started
 ``abort_counting_c``    Abort while a frame is being counted
 ``abort_waiting_c``     Abort while a page waits for the estimator
@@ -422,7 +430,116 @@ Cover point             Event
 ``wrong_tag_c``         Frame discarded for its tag
 ``short_frame_c``       TLAST before the job's last beat
 ``long_frame_c``        Job's last beat without TLAST
+``abort_one_beat_c``    One-beat frame of the offered job taken in the abort cycle
 ======================  =========================================================================
+
+The checkers bound into the design carry the cover points given in the table
+below. They count in the coverage figures like those of ``nyl_trk_tb_cover``.
+
+=====================  ================================  =========================================================
+Cover point            Checker                           Event
+=====================  ================================  =========================================================
+``c_back_to_back``     ``nyl_trk_hist_checker``          Next job taken on its first beat three cycles after the
+                                                         TLAST of a long frame
+``c_abort_counting``   ``nyl_trk_hist_checker``          Abort while a frame is counted, outside its TLAST beat
+``c_abort_take``       ``nyl_trk_hist_checker``          Frame taken in the abort cycle
+``c_frameless_take``   ``nyl_trk_hist_checker``          Aborted job taken without a frame
+``c_close_waits``      ``nyl_trk_hist_checker``          Page closed after waiting for the page register
+``c_page_abort``       ``nyl_trk_hist_checker``          Abort while a page waits for the estimator
+``c_tail_on_decoded``  ``nyl_trk_hist_count_checker``    Tail cycle after plane 2 meeting the decoded beat of the
+                                                         next column
+=====================  ================================  =========================================================
+
+4.3 Coverage
+------------
+
+Both test builds are made with Verilator's line and branch points
+(``--coverage-line``) and cover points (``--coverage-user``) as well as with
+their assertions, so the runs of ``make test-trk`` are also the coverage
+runs and no test runs twice. The points of the testbench, the model, the
+macro models and the checkers are switched off at build time by
+``dv/coverage/nyl_trk_cover.vlt``. Every passing run leaves
+``build/trk/test/<run>.dat`` beside its log, and ``build/trk/test/trk.done``
+is left when the whole list has passed.
+
+``make coverage`` merges the engine's data apart from the decoder's, because
+the two blocks share the memory wrapper, the parity unit and the reset
+synchronizer, and ``make coverage-trk`` does this step alone. It runs the
+list again only when ``trk.done`` is missing or older than a build. The
+counted files are the design files named by ``rtl/nyl_trk.f`` and the cover
+points are those of ``dv/trk/tb`` and of the checkers named by
+``rtl/nyl_trk_checkers.f``, both lists being read when the report runs. A
+point is hit when any instance in either build hit it. The target is at
+least 90 % of the line points and 90 % of the branch points, counted as for
+the decoder (Nylon-LDPC Top-Level Verification, section 4.1), and every
+cover point hit. The step fails below either figure, on an unhit cover
+point, when no run is listed or a listed run left no data, when a file of
+the list with processes left no points, when a checker or cover module left
+fewer points than it has cover properties, and when a cover point merges the
+instances of a generate loop.
+
+The files written for the engine are given in the table below.
+
+=======================================  ===================================================
+File                                     Contents
+=======================================  ===================================================
+``build/trk/test/<run>.dat``             Data of one passing run of ``dv/trk/tests/trk.list``
+``build/trk/test/trk.done``              Left when the whole list has passed
+``build/coverage/trk/merged.dat``        The engine's data files merged
+``build/coverage/trk/annotated``         Annotated sources
+``build/coverage/trk/report.txt``        Report and check
+=======================================  ===================================================
+
+The points left out of the engine's figures are listed with their reasons in
+``dv/coverage/exclusions``. A rule on a shared file that only the engine cannot
+reach names ``nyl_trk.f`` before the file, so it does not apply to the
+decoder's report. The exclusions are given in the table below.
+
+=======================  ======================================  ==================================================
+File                     Points                                  Reason
+=======================  ======================================  ==================================================
+``nyl_ram_1r1w.sv``      Write mask of a packed row's other      The context table holds one word per row
+                         slots
+``nyl_ram_1r1w.sv``      Granule left out of a flop array        ``nyl_trk_ctx`` ties ``wr_mask`` to one
+                         write
+``nyl_trk_ctx.sv``       Lookup result below -128 DAC steps      The lowest 12-bit offset, -2048 sixteenths,
+                                                                 rounds to -128 itself
+``nyl_trk_est_side.sv``  Z table index below zero                A side's error count is a subset of the cells
+                                                                 decoded to the other value, and the log is
+                                                                 monotonic
+``nyl_trk_est_side.sv``  Z table index above 255                 The log of a 16-bit count is at most 4,084 in
+                                                                 Q4.8, so the shifted difference is at most 255
+=======================  ======================================  ==================================================
+
+The figures of the current sources are given in the table below. They were
+measured with ``make test-trk`` and ``make coverage-trk`` on commit
+``f611cb1``.
+
+==============================================  ================  ============
+Figure                                          Result            Target
+==============================================  ================  ============
+Lines of ``rtl/nyl_trk.f``, checkers excluded   99.7 % (314/315)  >= 90 %
+Branches                                        99.6 % (447/449)  >= 90 %
+Cover points of the testbench and checkers      32 of 32          All
+Points excluded                                 9
+==============================================  ================  ============
+
+The two points not hit are the saturating arms of ``sat_est`` in
+``nyl_trk_est``, because Verilator 5.052 never counts an ``if`` arm whose
+only statement is a ``return``. ``offset_limits`` forms the one-sided
+estimate from outer levels at -128 and +127 DAC steps with a ``max_step`` of
+16 or more. In its data the function's body is counted 6,911 times and
+the arm that falls through to the last ``return`` 419 times, so the
+other calls saturated. Which of the two arms each took is not recorded.
+
+The instrumentation makes the engine's builds and runs slower. Measured
+alone on the shared machine, with two compile jobs and two runs at a time,
+the two builds took 455 s of CPU time with coverage and 363 s without, and
+the 39 runs of the list 72 s and 54 s, so ``make test-trk`` spends about 110
+s more CPU time than with plain builds. ``offset_limits`` and
+``abort_one_beat`` run in under a second each. Wall times varied by a factor
+of three between repeats on that machine (load average 15 to 28) and are not
+given.
 
 5. Formal proofs
 ================

@@ -1184,7 +1184,10 @@ Every point left out of the figures is listed with its reason in
 of the file, and the reason. A function exclusion covers every point from
 that line to its ``endfunction``. A point is excluded only when no stimulus
 can reach it in the simulated builds, never because it is hard to reach. The
-exclusions are given in the table below.
+file also holds the tracking engine's exclusions, and a rule on a shared file
+that applies to one block alone names that block's file list first
+(``nyl_trk.f:nyl_ram_1r1w.sv``). The decoder's exclusions are given in the
+table below.
 
 ====================  ======================================  ==================================================
 File                  Points                                  Reason

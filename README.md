@@ -59,8 +59,8 @@ Every feature above is built and tested at the top level, and full-size
 synthesis meets the 2,604 ps clock. The block is not yet released, because
 `make pnr` does not pass every unit (see the known issues), and the `ID`
 register keeps its pre-release value 0x4E594C01. The read-threshold tracking
-engine is built and tested at its own top level, with its model, proofs and
-synthesis, and its coverage, mutants and layout are still to be done.
+engine is built and tested at its own top level, with its model, proofs,
+coverage and synthesis, and its mutants and layout are still to be done.
 
 ## Documents
 
@@ -76,7 +76,7 @@ synthesis, and its coverage, mutants and layout are still to be done.
 | `doc/trk_interface.rst` | Tracking engine ports, registers, job and record formats, ordering, reset |
 | `doc/trk_algorithm.rst` | Tracking engine fixed-point estimator and context update |
 | `doc/trk_microarchitecture.rst` | Tracking engine units, memories and internal signals |
-| `doc/trk_verification.rst` | Tracking engine model, testbench, test plan and proofs |
+| `doc/trk_verification.rst` | Tracking engine model, testbench, test plan, coverage and proofs |
 | `sw/nyl_trk_regs.h` | Tracking engine register header for firmware |
 
 ## Running the checks
@@ -85,13 +85,14 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test` with `make formal` beside it, `make coverage` and
 `make mutants`, prints the time of each step and closes with the count of
 steps passed. With fewer than four cores `make formal` runs after `make
-test` instead of beside it. Every test runs once per CI run. The top-level
-and unit test builds carry the coverage points as well as their assertions,
-so `make test` leaves the coverage data and `make coverage` merges and checks
-it without running anything again. `make mutants` builds the unchanged copy
-of each testbench first and every mutant after it through ccache, so a
-mutant recompiles only the C++ that its fault changes. CI must finish within
-30 minutes on eight cores and within 100 minutes on two.
+test` instead of beside it. Every test runs once per CI run. The top-level,
+unit and tracking engine test builds carry the coverage points as well as
+their assertions, so `make test` leaves the coverage data and `make
+coverage` merges and checks it without running anything again. `make
+mutants` builds the unchanged copy of each testbench first and every mutant
+after it through ccache, so a mutant recompiles only the C++ that its fault
+changes. CI must finish within 30 minutes on eight cores and within 100
+minutes on two.
 
 `.ci/run` was run once on a clean clone of commit `2e64082` with no HOME, on
 eight cores, and passed in 1,790 s (29 min 51 s): `make lint` 15 s, `make
@@ -100,14 +101,18 @@ of the tracking engine, no failure) with `make formal` beside it (591 s),
 `make coverage` 4 s and `make mutants` 511 s. The run took 11,090 s of CPU
 time, so a two-core run needs at least 92 minutes and has not been timed.
 The commits after it change documents and one comment of the memory wrapper.
+The tracking engine's test builds have recorded coverage since, which costs
+about 110 s more CPU time in `make test` (about 90 s in its two builds and
+20 s in its runs, measured alone on a shared machine), and `.ci/run` has not
+been timed again.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds, and the same on the tracking engine (`make lint-trk`) |
 | `make elab` | Yosys elaboration with latch, loop and driver checks, of every shipped build and of the tracking engine (`make elab-trk`) |
-| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`) |
+| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`), also on builds that record coverage |
 | `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs, and the tracking engine's proofs (`make formal-trk`) |
-| `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions`, from the data of the last `make test` (running only what is missing or stale) |
+| `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions`, from the data of the last `make test` (running only what is missing or stale), reported for the decoder over `rtl/nyl.f` and for the tracking engine over `rtl/nyl_trk.f` (`make coverage-trk`) |
 | `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
 | `make sim-run TEST=<name> SEED=<n> [CFG=<build>]` | One top-level test |
@@ -146,6 +151,7 @@ target that measured it.
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
 | RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919), 69 of 69 cover points | at least 90 % each | `make coverage` |
 | Test plan cover points hit | 69 of 69 | all | `make coverage` |
+| RTL line and branch coverage of the tracking engine over the tests of `make test-trk`, checkers excluded, commit `f611cb1` | 99.7 % of lines (314/315), 99.6 % of branches (447/449), 32 of 32 cover points of its testbench and checkers | at least 90 % each, every cover point | `make coverage` (`make coverage-trk`) |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
 | Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
 
@@ -225,10 +231,11 @@ registers, header and tests.
 The engine's documents are `doc/trk_interface.rst` (ports, registers, job
 and record formats, ordering, reset), `doc/trk_algorithm.rst` (the
 fixed-point algorithm), `doc/trk_microarchitecture.rst` (units and their
-signals) and `doc/trk_verification.rst` (model, testbench, test plan and
-proofs). Firmware uses `sw/nyl_trk_regs.h`. Its lint, elaboration, tests and
-proofs run in `make lint`, `make elab`, `make test` and `make formal`, and
-`make lint-trk`, `make elab-trk`, `make test-trk` and `make formal-trk` run
+signals) and `doc/trk_verification.rst` (model, testbench, test plan,
+coverage and proofs). Firmware uses `sw/nyl_trk_regs.h`. Its lint,
+elaboration, tests, coverage and proofs run in `make lint`, `make elab`,
+`make test`, `make coverage` and `make formal`, and `make lint-trk`, `make
+elab-trk`, `make test-trk`, `make coverage-trk` and `make formal-trk` run
 them alone.
 
 The engine's figures are given in the table below. The tracking figures come
@@ -271,14 +278,14 @@ fails, or a weakness found in review, with its reason.
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
 | CI time on two cores not measured | `.ci/run` runs every test once and passed in 29 min 51 s on eight cores, within the 30 minutes. It has not been timed on two cores. Its 11,090 s of CPU time put a two-core run at 92 minutes or more, against the 100-minute limit, so that limit is not shown to hold and has little margin. |
-| Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
+| Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched`, and the two saturating arms of `sat_est` in `nyl_trk_est`, stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
 | Tracking engine above the layout cell limit | `make synth-trk` counts 41,010 cells against the 40,000 that a whole layout may take, so `make pnr-trk` stops at its cell check and the engine has not been laid out, whole or by units. The first sources counted 53,430. Two changes removed about 12,400 cells: the estimator takes its sides one per cycle through one log unit and one multiplier and divides one quotient bit per cycle (a three-plane job now takes 43 cycles instead of 40), and the input unit counts each plane as it arrives with two pairs of popcounts, without column snapshot registers. Timing passes at both corners. The input unit's two-cycle TREADY gap after each job, which its counts no longer need, the popcount output registers and the job queue's flops are the next candidates. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
-| Tracking engine coverage and mutants not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches, and no mutants have been drawn on its units. |
+| Tracking engine mutants not done | No mutants have been drawn on the engine's units. |
 | Tracking engine netlist runs only in Icarus | `make gls-trk` runs the synthesized netlist from unknown values in Icarus through reset, register reads and one hard-read job, which passes, but its Verilator run under the engine's testbench does not build, because the testbench reads internal signals and the table's fault hook, which a netlist does not have. `make gls-trk` therefore fails. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). An `ABORT` write abandoned after its setup phase, which APB4 does not allow, still aborts. `nyl_trk_regs` holds about 600 lines of logic and is not split. |
