@@ -58,7 +58,7 @@ COV_TRK_DIR := $(COV_DIR)/trk
 
 coverage-trk: $$(COV_TRK_DATA)
 	mkdir -p $(COV_TRK_DIR)
-	test -n "$(COV_TRK_DATA)" || { echo "coverage: no tracking engine runs listed"; exit 1; }
+	@test -n "$(strip $(COV_TRK_DATA))" || { echo "coverage: no tracking engine runs listed"; exit 1; }
 	for data in $(COV_TRK_DATA); do \
 	  test -s $$data || { echo "coverage: no data in $$data"; exit 1; }; \
 	done
