@@ -161,6 +161,7 @@ package nyl_trk_tb_pkg;
   `include "nyl_trk_tb_tests_meet.svh"
   `include "nyl_trk_tb_tests_apb.svh"
   `include "nyl_trk_tb_tests_spec.svh"
+  `include "nyl_trk_tb_tests_cover.svh"
   `include "nyl_trk_tb_run.svh"
 
 endpackage

@@ -34,6 +34,8 @@ task automatic run_test(nyl_trk_env env);
     "backpressure":  test_backpressure(env);
     "abort_resubmit": test_abort_resubmit(env);
     "wdata_held":    test_wdata_held(env);
+    "offset_limits": test_offset_limits(env);
+    "abort_one_beat": test_abort_one_beat(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;
