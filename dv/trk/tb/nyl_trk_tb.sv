@@ -27,7 +27,9 @@ module nyl_trk_tb;
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
 
+`ifndef NYL_NETLIST
   nyl_trk_tb_cover u_cover (.clk(clk));
+`endif
 
   nyl_trk_top u_dut (
       .clk           (clk),
@@ -134,6 +136,7 @@ module nyl_trk_tb;
     if (!in_reset && !in_if.tready) tready_low_cycles++;
     if (!in_reset && in_if.tvalid && !in_if.tready) tready_held_cycles++;
 
+`ifndef NYL_NETLIST
     // Internal hand-overs of the microarchitecture specification
     if (!in_reset && u_dut.est_regs_cpl_valid) begin
       push_log_t push;
@@ -150,6 +153,7 @@ module nyl_trk_tb;
       write.word = u_dut.est_ctx_wr_word;
       est_write_log.push_back(write);
     end
+`endif
 
     cycle <= cycle + 1;
   end
@@ -168,6 +172,7 @@ module nyl_trk_tb;
 
   lookup_t lookups[$];
 
+`ifndef NYL_NETLIST
   // Read port users of the microarchitecture specification, section 3.4
   logic estimator_grant;
   logic apb_read_pending;
@@ -186,12 +191,14 @@ module nyl_trk_tb;
     if (in_reset || u_dut.ctx_regs_cmd_done) apb_read_pending_q <= 1'b0;
     else if (u_dut.regs_ctx_cmd_valid && !u_dut.regs_ctx_cmd.write) apb_read_pending_q <= 1'b1;
   end
+`endif
 
   always @(posedge clk) begin
     if (in_reset) begin
       lookups.delete();
       foreach (landed_valid[ctx]) landed_valid[ctx] = 1'b0;
     end else begin
+`ifndef NYL_NETLIST
       // Writes of this cycle are seen by the lookups of this cycle
       if (u_dut.u_ctx.u_table.wr_en) begin
         int unsigned ctx;
@@ -204,6 +211,7 @@ module nyl_trk_tb;
         landed_perr[ctx]  = 1'b0;
         table_writes++;
       end
+`endif
 
       // Response of a lookup three cycles back
       if (lookups.size() != 0 && lookups[0].cycle + TrkLookupLat == cycle) begin
@@ -213,6 +221,13 @@ module nyl_trk_tb;
         if (lkp_if.rsp_valid !== 1'b1) begin
           fail($sformatf("lookup of context %0d accepted in cycle %0d has no response in cycle %0d",
                          expected.ctx, expected.cycle, cycle));
+`ifdef NYL_NETLIST
+        // The write that a lookup meets is not seen, so results are
+        // checked after the test against the offsets the context took
+        end else begin
+          lookup_seen(expected.ctx, expected.cycle, lkp_if.rsp_error, lkp_if.rsp_offset);
+          if (lkp_if.rsp_error) lookup_errors++;
+`else
         end else if ({lkp_if.rsp_error, lkp_if.rsp_offset} !== {expected.error, expected.offset})
         begin
           fail($sformatf("lookup of context %0d in cycle %0d: error %0b offset %0d, expected %0b %0d",
@@ -220,6 +235,7 @@ module nyl_trk_tb;
                          expected.error, expected.offset));
         end else if (lkp_if.rsp_error) begin
           lookup_errors++;
+`endif
         end
       end else if (lkp_if.rsp_valid === 1'b1) begin
         fail($sformatf("lookup response in cycle %0d without a lookup three cycles back", cycle));
@@ -237,12 +253,14 @@ module nyl_trk_tb;
       if (lkp_if.valid && !lkp_if.ready) lookup_stalls++;
       if (!lkp_if.ready) lookup_ready_low++;
 
+`ifndef NYL_NETLIST
       // The port is taken only by an estimator grant or an APB read command
       if (estimator_grant && lkp_if.ready)
         fail($sformatf("lkp_ready high in cycle %0d of an estimator read grant", cycle));
       // A flop cannot rise before the second cycle out of reset
       if (!lkp_if.ready && !estimator_grant && !apb_read_pending && !first_out_of_reset)
         fail($sformatf("lkp_ready low in cycle %0d with no estimator or APB read", cycle));
+`endif
 
       // Driver: a request is held until taken
       if (lkp_drive && (!lkp_if.valid || lkp_if.ready)) begin
@@ -257,6 +275,7 @@ module nyl_trk_tb;
     end
   end
 
+`ifndef NYL_NETLIST
   // ===========================================================================
   // Fault hooks
   // ===========================================================================
@@ -273,6 +292,7 @@ module nyl_trk_tb;
       end
     end
   end
+`endif
 
   // ===========================================================================
   // Watchdog
@@ -322,6 +342,9 @@ module nyl_trk_tb;
     ctrl_if.rst_n = 1'b1;
     repeat (4) @(posedge clk);
     run_test(env);
+`ifdef NYL_NETLIST
+    check_lookups();
+`endif
     finish_test();
   end
 

@@ -395,8 +395,13 @@ class nyl_trk_env;
       fail($sformatf("model cannot complete tag %0d", item.job.tag));
     void'(model.head(expected));
     void'(model.pop());
+`ifdef NYL_NETLIST
+    if (expected.status inside {TrkUpdated, TrkOneSided}) offset_taken(expected.ctx, expected.offset);
+    if (item.abort_window) fail("an abort outcome cannot be judged on a netlist");
+`else
     find_push(item);
     if (item.abort_window) check_abort_outcome(item, got);
+`endif
 
     records++;
     status_count[got.status]++;
@@ -562,6 +567,9 @@ class nyl_trk_env;
     ctx_command(ctx, 1'b1, word, 0, 0, refused);
     ctx_wait(1'b0, ctx);
     model.context_write(ctx, word);
+`ifdef NYL_NETLIST
+    offset_taken(ctx, word.offset);
+`endif
     word_known[ctx] = 1'b1;
     fw.put();
   endtask
@@ -611,6 +619,9 @@ class nyl_trk_env;
   // Flip one bit of a stored word
   task corrupt(int ctx, int bit_index);
     fault_t request;
+`ifdef NYL_NETLIST
+    fail("a netlist has no fault hook");
+`endif
     request.ctx = ctx;
     request.bit_index = bit_index;
     fault_requests.push_back(request);

@@ -139,6 +139,66 @@ package nyl_trk_tb_pkg;
     lkp_drive = 1'b1;
   endfunction
 
+`ifdef NYL_NETLIST
+  // ===========================================================================
+  // Lookups on a netlist
+  // ===========================================================================
+
+  // The table's write port cannot be seen on a netlist. Every lookup result
+  // must instead be one of the offsets its context took, and the results of
+  // one context must follow them in order. Before the first offset a context
+  // reads not valid.
+  typedef struct {
+    longint unsigned cycle;
+    bit              error;
+    nyl_trk_dac_t    offset;
+  } lookup_result_t;
+
+  nyl_trk_dac_t context_offsets[TrkContexts][$];
+  lookup_result_t lookup_results[TrkContexts][$];
+
+  function automatic void offset_taken(int unsigned ctx, nyl_trk_offset_t offset);
+    context_offsets[ctx].push_back(nyl_trk_round_offset(offset));
+  endfunction
+
+  function automatic void lookup_seen(int unsigned ctx, longint unsigned accepted, bit error,
+                                      nyl_trk_dac_t offset);
+    lookup_results[ctx].push_back('{cycle: accepted, error: error, offset: offset});
+  endfunction
+
+  function automatic void check_lookups();
+    int checked;
+    checked = 0;
+    foreach (lookup_results[ctx]) begin
+      int taken;
+      taken = -1;
+      foreach (lookup_results[ctx][index]) begin
+        lookup_result_t result;
+        int found;
+        result = lookup_results[ctx][index];
+        found = -2;
+        if (taken < 0 && result.error && result.offset == '0) found = -1;
+        for (int next = (taken < 0) ? 0 : taken; next < context_offsets[ctx].size() && found < -1;
+             next++)
+        if (!result.error && context_offsets[ctx][next] == result.offset) found = next;
+        if (found < -1) begin
+          string offsets;
+          offsets = "";
+          foreach (context_offsets[ctx][next])
+            offsets = {offsets, $sformatf(" %0d", $signed(context_offsets[ctx][next]))};
+          fail($sformatf("lookup of context %0d in cycle %0d: error %0b offset %0d, not held at that point (offsets in order:%s, earlier lookups matched up to the %0d-th)",
+                         ctx, result.cycle, result.error, $signed(result.offset), offsets,
+                         taken + 1));
+          return;
+        end
+        taken = found;
+        checked++;
+      end
+    end
+    note($sformatf("%0d lookups checked against the offsets of their contexts", checked));
+  endfunction
+`endif
+
   `include "nyl_trk_tb_bfm.svh"
   `include "nyl_trk_tb_env.svh"
   `include "nyl_trk_tb_tests.svh"

@@ -3,7 +3,27 @@
 // Test selection of the tracking engine testbench
 // =============================================================================
 
+`ifdef NYL_NETLIST
+// Tests that read no probe and inject no fault
+function automatic bit port_test(string name);
+  case (name)
+    "smoke", "random_jobs", "back_to_back", "framing", "submit_refuse", "pop_empty",
+    "no_context", "lookup_updates", "one_column", "throughput", "latency", "gain_sweep":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+`endif
+
 task automatic run_test(nyl_trk_env env);
+`ifdef NYL_NETLIST
+  // A netlist has no probes or fault hooks, so only tests that check at the
+  // ports alone may run on it
+  if (!port_test(env.test_name)) begin
+    fail($sformatf("test %s needs the RTL build", env.test_name));
+    return;
+  end
+`endif
   env.begin_test();
   case (env.test_name)
     "smoke":         test_smoke(env);
