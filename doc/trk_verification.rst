@@ -333,6 +333,45 @@ line is ``TEST PASSED``. ``make sim-run-trk TEST=<name> SEED=<n>`` runs one
 test, and ``TRK_CFG=minimal`` selects the flop build. ``+COUNT=<n>`` scales
 the number of jobs or sweep cases of a test.
 
+3.6 Netlist build
+-----------------
+
+The same testbench is built around the synthesized netlist for the
+gate-level runs of the implementation document, under the define
+``NYL_NETLIST``. The build leaves out what needs the RTL hierarchy: the
+hand-over monitor of section 3.2, the copy of the table taken at its write
+port, the ``lkp_ready`` rule, the fault hook and the cover module, and no
+checker is bound. The records, the context words read through ``CTX_CMD``,
+the submit and pop outcomes, ``ERR_STATUS``, the interrupt, the reset window
+and the lookup timing are checked as in the RTL builds.
+
+Because the landing cycle of a write is not seen, lookup results are
+checked when the test ends. Every context keeps the list of offsets it
+took, in order: not valid out of reset, then the rounded offset of each
+``CTX_CMD`` write and of each ``UPDATED`` or ``ONE_SIDED`` record. The
+results of the lookups of one context must match entries of this list, in
+the same order, with no step back. A lookup can therefore see a write
+early or late without failing, as long as it sees a value the context held.
+
+The tests of section 4.1 are split as given in the table below. The
+netlist build fails a test that it does not run at the test's start.
+
+===================================================  ===========================================
+On the netlist build                                 Tests
+===================================================  ===========================================
+Run, with the checks above                           ``smoke``, ``random_jobs``,
+                                                     ``back_to_back``, ``framing``,
+                                                     ``submit_refuse``, ``pop_empty``,
+                                                     ``no_context``, ``lookup_updates``,
+                                                     ``one_column``, ``throughput``,
+                                                     ``latency``, ``gain_sweep``
+Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
+                                                     ``abort_traffic``
+Not run, reads the table's write port                ``write_sweep``, ``reset``
+Not run, reads the frame event and record push       ``meet_sweep``
+Not run, injects faults                              ``parity``
+===================================================  ===========================================
+
 4. Test plan
 ============
 

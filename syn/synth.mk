@@ -297,20 +297,20 @@ trk-netlist: check-flow | $(TRK_SYN_WORK)
 # -----------------------------------------------------------------------------
 
 # Icarus starts every flop and macro word unknown and runs reset, register
-# reads, a context write and one hard-read job. Verilator runs one top-level
-# test of the engine's testbench with every flop and macro word random, built
-# under NYL_NETLIST so that the testbench checks at the ports only. Both fail
-# on an unknown control output, a mismatch or a time-out. The expected ID
-# value is read from the register table of the engine's interface
-# specification.
+# reads, a context write and one hard-read job. Verilator runs the top-level
+# tests of TRK_GLS_LIST with every flop and macro word random, built under
+# NYL_NETLIST so that the testbench checks at the ports only. Both fail on an
+# unknown control output, a mismatch or a time-out. The expected ID value is
+# read from the register table of the engine's interface specification.
 TRK_GLS_TB      := $(ROOT)/dv/trk/gls/nyl_trk_gls_tb.sv
 TRK_GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/\1/p' \
                      $(ROOT)/doc/trk_interface.rst)
 TRK_GLS_MACRO   := $(GLS_MACROS)/fakeregfile_128x64.sv
 TRK_GLS_TIMEOUT ?= 1800
 
-# The top-level test as test:seed, the smoke run of the engine's test list
-TRK_GLS_TEST    := smoke:2
+TRK_GLS_JOBS    ?= 2
+TRK_GLS_LIST    := $(ROOT)/dv/trk/gls/gls.list
+TRK_GLS_RUN_DIR := $(TRK_GLS_WORK)/sim
 TRK_GLS_VDIR    := $(TRK_GLS_WORK)/verilator
 TRK_GLS_FLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_trk_tb \
                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -353,16 +353,17 @@ $(TRK_GLS_VDIR)/Vnyl_tb: $(TRK_NET) $(wildcard $(ROOT)/dv/trk/tb/*) \
 	  -F $(ROOT)/dv/trk/tb/nyl_trk_tb.f \
 	  > $(TRK_GLS_VDIR)/build.log 2>&1 || { tail -n 40 $(TRK_GLS_VDIR)/build.log; exit 1; }
 
-# The last result line of the log decides, as in the test lists
+# The runner takes the netlist build as the default configuration of a folder
+# of its own. The last result line of a log decides, as in the test lists.
 gls-trk-top: trk-netlist
 	$(MAKE) --no-print-directory -C $(ROOT) $(TRK_GLS_VDIR)/Vnyl_tb
-	test=$(word 1,$(subst :, ,$(TRK_GLS_TEST))); seed=$(word 2,$(subst :, ,$(TRK_GLS_TEST))); \
-	  log=$(TRK_GLS_WORK)/top_$${test}_$$seed.log; \
-	  (cd $(ROOT) && timeout $(TRK_GLS_TIMEOUT) stdbuf -oL $(TRK_GLS_VDIR)/Vnyl_tb +TEST=$$test \
-	    +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1) \
-	  || { tail -n 20 $$log; exit 1; }; \
-	  tail -n 5 $$log; \
-	  test "$$(grep -E '^TEST (PASSED|FAILED)' $$log | tail -n 1)" = "TEST PASSED"
+	mkdir -p $(TRK_GLS_RUN_DIR)/default
+	ln -sfn $(TRK_GLS_VDIR)/Vnyl_tb $(TRK_GLS_RUN_DIR)/default/Vnyl_tb
+	$(PYTHON) $(ROOT)/dv/tools/run_tests.py --list $(TRK_GLS_LIST) --sim-dir $(TRK_GLS_RUN_DIR) \
+	  --log-dir $(TRK_GLS_WORK)/top --cases $(ROOT)/dv/trk/tests --root $(ROOT) \
+	  --jobs $(TRK_GLS_JOBS) --timeout $(TRK_GLS_TIMEOUT)
+	@grep -HE 'records, [0-9]+ context checks|lookups checked' $(TRK_GLS_WORK)/top/*.log \
+	  | sed 's|^.*/||' || true
 
 # =============================================================================
 # Timing and summary script
