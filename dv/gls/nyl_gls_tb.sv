@@ -45,6 +45,8 @@ module nyl_gls_tb;
   localparam logic [DataW-1:0] LimitsValue = 32'd20 | (32'd152 << 8) | (32'd40 << 16)
                                              | (32'd16 << 24);
   localparam logic [DataW-1:0] CplEmpty = 32'h1 << 17;
+  localparam logic [DataW-1:0] CtClearing = 32'h1 << 18;
+  localparam int ClearCycles = 3200;
   localparam logic [DataW-1:0] BadAccess = 32'h1 << 7;
   localparam logic [DataW-1:0] IrqError = 32'h1 << 1;
 
@@ -273,6 +275,19 @@ m_axis_tvalid %b irq %b", when, pready, pslverr, s_axis_tready, m_axis_tvalid, i
       fail($sformatf("%s: Z %0d, %0d rows, %0d columns", path, code_z, code_rows, code_cols));
   endtask
 
+  task automatic wait_clearing();
+    logic [DataW-1:0] data;
+    int cycles;
+    cycles = 0;
+    do begin
+      repeat (100) @(posedge clk);
+      cycles += 100;
+      apb_read(RegQueueStatus, 1'b0, data);
+    end while ((data & CtClearing) != '0 && cycles < ClearCycles + 400);
+    expect_value("QUEUE_STATUS after the clearing", data, CplEmpty);
+    note($sformatf("code table clearing over after %0d cycles of polling", cycles));
+  endtask
+
   task automatic load_code();
     logic [DataW-1:0] degree_word;
     int edges;
@@ -428,9 +443,9 @@ m_axis_tvalid %b irq %b", when, pready, pslverr, s_axis_tready, m_axis_tvalid, i
     apb_read(RegLimits, 1'b0, data);
     expect_value("LIMITS", data, LimitsValue);
 
-    // Queues empty, no error, no interrupt cause
+    // Queues empty, no error, no interrupt cause, code table clearing
     apb_read(RegQueueStatus, 1'b0, data);
-    expect_value("QUEUE_STATUS", data, CplEmpty);
+    expect_value("QUEUE_STATUS", data, CplEmpty | CtClearing);
     apb_read(RegErrStatus, 1'b0, data);
     expect_value("ERR_STATUS", data, '0);
     apb_read(RegIrqStatus, 1'b0, data);
@@ -457,8 +472,10 @@ m_axis_tvalid %b irq %b", when, pready, pslverr, s_axis_tready, m_axis_tvalid, i
     expect_value("irq after clear", DataW'(irq), '0);
     expect_control_known("after the registers");
 
-    // One decode, from unknown memory contents under NYL_MACRO_X_START
+    // One decode, from unknown memory contents under NYL_MACRO_X_START. The
+    // code table refuses CT_DATA writes until its clearing after reset ends.
     if (decode) begin
+      wait_clearing();
       read_code(code_path);
       note("loading the code");
       load_code();
