@@ -706,8 +706,8 @@ Target              Simulator  Start state                                  Test
 ==================  =========  ===========================================  ==============================
 ``gls-trk-x``       Icarus     Every flop and macro word unknown            Reset, registers, context, one
                                                                             hard-read job
-``gls-trk-top``     Verilator  Flops and macro words random                 Top-level test ``smoke``, seed
-                                                                            2
+``gls-trk-top``     Verilator  Flops and macro words random                 The 22 top-level runs of
+                                                                            ``dv/trk/gls/gls.list``
 ==================  =========  ===========================================  ==============================
 
 ``nyl_trk_gls_tb`` drives the ports only. It lowers ``rst_n`` just after
@@ -726,29 +726,72 @@ n1 = 16,268, n0 = 16,500, e10 = 9 and e01 = 41. The record must read
 also reads back from the context (with one page) and the lookup (-1 DAC
 step). The completion cause must reach ``irq`` and leave it with the pop.
 
-The results of one ``make gls-trk`` on commit ``1f414b6`` are given in the
-table below. The whole target took 1 min 42 s of wall time, of which the
-Icarus run took 40 s.
+``gls-trk-top`` builds the engine's top-level testbench around the netlist
+under ``NYL_NETLIST``, with the platform's flop cells replaced by the models
+of ``dv/gls`` as in the decoder's netlist build. The testbench then checks
+at the ports only, and lookup results are checked against the offsets each
+context took, in order (tracking engine verification document, section
+3.6). A test that needs the internal signals or the fault hook fails at its
+start. The list holds the 15 runs of the default build in the engine's test
+list that read no internal signal and inject no fault, each with its seed
+there, and the 7 runs of the minimal build of the same tests, with their
+seeds, on the same netlist. The runs take ``TRK_GLS_JOBS`` jobs (2 by
+default) through ``dv/tools/run_tests.py``, and a run passes on a clean exit
+whose last result line is ``TEST PASSED``.
 
-======================================  =====================================================
-Step                                    Result
-======================================  =====================================================
-``gls-trk-x``                           Pass, 1,289 ns simulated, no unknown control output,
+The results of the steps of ``make gls-trk`` on commit ``f505ac9`` are
+given in the table below, each run through its own target. The netlist came
+from ``make synth-trk`` on the same RTL (41,010 cells, +683.4 ps WC and
++1,275.1 ps BC setup slack, section 6.2). Wall times were taken on the
+shared machine with other jobs running.
+
+======================================  =====================================================  =========
+Step                                    Result                                                 Wall time
+======================================  =====================================================  =========
+``gls-trk-x``                           Pass, 1,279 ns simulated, no unknown control output,   2 min 57 s
                                         ``prdata`` and the lookup response known while idle
-Verilator build of the top-level        Fails with 40 errors
+Verilator build of the top-level        No warning, 22 MB of C++                               3 min 24 s
 testbench
-``gls-trk-top``                         Not run, so ``make gls-trk`` fails
-======================================  =====================================================
+``gls-trk-top``                         22 of 22 runs pass                                     2 min 35 s
+======================================  =====================================================  =========
 
-The Verilator build fails because the engine's testbench has no
-``NYL_NETLIST`` define. It reads the hand-over probes of ``nyl_trk_top``
-(``est_regs_cpl_valid``, ``hist_regs_unknown``, ``est_ctx_wr_valid``) and the
-write port of the context table, calls the table's fault hook and
-instantiates a cover module that reads internal nets, none of which the flat
-netlist has. The sequential cell check before the build passes, because the
-netlist uses only the two flop types that the decoder's netlist build
-replaces with the models of ``dv/gls``. ``gls-trk-top`` will run once the
-testbench leaves these parts out under ``NYL_NETLIST``.
+The runs of ``gls-trk-top`` are given in the table below. Records are the
+records popped and compared with the model, and lookups the lookup results
+checked against the contexts' offsets.
 
-Not covered at gate level: timing, a routed netlist, the top-level tests,
-the bound checkers, soft reads and lookups that meet estimator or APB reads.
+==================  ====  =======  =====================  =======  ======  =========
+Test                Seed  Records  Frames (1/2/3 planes)  Lookups  Cycles  Wall time
+==================  ====  =======  =====================  =======  ======  =========
+``random_jobs``     1     320      115/97/108             11,587   30,407  46 s
+``random_jobs``     16    320      97/124/99              11,590   29,311  42 s
+``random_jobs``     17    320      100/122/98             14,900   36,026  48 s
+``throughput``      13    96       32/32/32               0        17,414  17 s
+``lookup_updates``  9     120      46/38/36               10,884   11,353  10 s
+``lookup_updates``  19    120      36/51/33               9,218    9,671   10 s
+``latency``         14    30       10/10/10               13,193   13,570  9 s
+``back_to_back``    3     96       32/32/32               1,962    11,423  6 s
+``gain_sweep``      15    48       16/16/16               0        15,038  7 s
+``one_column``      12    96       32/32/32               0        11,155  4 s
+``framing``         4     54       19/19/16               6,034    8,523   10 s
+``no_context``      7     30       8/15/7                 7,052    7,367   4 s
+``submit_refuse``   5     8        1/7/0                  0        6,980   5 s
+``pop_empty``       6     3        1/1/1                  0        5,012   3 s
+``smoke``           2     6        2/2/2                  67       6,191   3 s
+``random_jobs``     22    320      102/113/105            11,522   28,333  27 s
+``random_jobs``     24    320      120/96/104             18,405   31,306  28 s
+``lookup_updates``  30    120      39/48/33               9,137    9,590   5 s
+``back_to_back``    25    96       32/32/32               2,029    11,307  6 s
+``framing``         26    54       16/21/17               553      7,656   6 s
+``no_context``      27    30       10/8/12                7,096    7,411   3 s
+``smoke``           21    6        2/2/2                  65       4,972   2 s
+==================  ====  =======  =====================  =======  ======  =========
+
+The figures that these tests measure at the ports on the netlist are at
+most 2 input cycles lost between frames of 16 columns or more, a
+record at most 50 cycles after TLAST (read resolution 4 cycles) and at most
+8, 32 and 39 cycles lost after one-column frames of one, two and three
+planes, each within its limit.
+
+Not covered at gate level: timing, a routed netlist, the bound checkers,
+aborts, context writes that meet a job, events that meet a register access,
+reset during traffic and parity faults.

@@ -251,6 +251,7 @@ record and context word of `make test-trk`.
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
 | Synthesis at 2,604 ps, worst setup slack WC and BC | +683.4 ps, +1,275.1 ps | at least 0 | `make synth-trk` |
 | Cells after synthesis | 41,010 | under 40,000 | `make synth-trk` |
+| Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 22 runs of `dv/trk/gls/gls.list` with port checks against the model | passes, 22 of 22 pass (2,613 records, 135,294 lookups, 320,016 cycles) | all pass | `make gls-trk` |
 
 ## Known issues
 
@@ -279,7 +280,7 @@ fails, or a weakness found in review, with its reason.
 | Tracking engine above the layout cell limit | `make synth-trk` counts 41,010 cells against the 40,000 that a whole layout may take, so `make pnr-trk` stops at its cell check and the engine has not been laid out, whole or by units. The first sources counted 53,430. Two changes removed about 12,400 cells: the estimator takes its sides one per cycle through one log unit and one multiplier and divides one quotient bit per cycle (a three-plane job now takes 43 cycles instead of 40), and the input unit counts each plane as it arrives with two pairs of popcounts, without column snapshot registers. Timing passes at both corners. The input unit's two-cycle TREADY gap after each job, which its counts no longer need, the popcount output registers and the job queue's flops are the next candidates. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
 | Tracking engine coverage and mutants not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches, and no mutants have been drawn on its units. |
-| Tracking engine netlist runs only in Icarus | `make gls-trk` runs the synthesized netlist from unknown values in Icarus through reset, register reads and one hard-read job, which passes, but its Verilator run under the engine's testbench does not build, because the testbench reads internal signals and the table's fault hook, which a netlist does not have. `make gls-trk` therefore fails. |
+| Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes. Its Verilator runs take the 22 runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `reset` and `parity` cannot run on a netlist. Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay and were made on the sources before the engine's area changes in progress (`synth-trk` of commit `471a5f6`, 41,010 cells). |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). An `ABORT` write abandoned after its setup phase, which APB4 does not allow, still aborts. `nyl_trk_regs` holds about 600 lines of logic and is not split. |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
