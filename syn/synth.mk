@@ -132,26 +132,19 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
 # under NYL_MACRO_X_START, every macro word too. It runs the reset and register
 # test, then the same test with one decode added, and that decode again with
 # the macros started random as in the RTL builds. Verilator runs the tests of
-# GLS_TESTS one after another, with checks at the ports only. Every run fails
-# on an unknown control output, a mismatch or a time-out. The expected ID value
-# is read from the register table of the interface specification.
+# GLS_LIST on GLS_JOBS jobs, with checks at the ports only. Every run fails on
+# an unknown control output, a mismatch or a time-out. The expected ID value is
+# read from the register table of the interface specification.
 GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/\1/p' \
                  $(ROOT)/doc/interface.rst)
 GLS_CODE    := $(ROOT)/dv/tests/cases/small.code
 GLS_TIMEOUT ?= 5400
+GLS_JOBS    ?= 2
 
-# Top-level tests that read no probe and inject no fault, each as test:seed
-# with the seed of its reduced run in the CI list
-GLS_TESTS   := reduced_smoke:31 \
-               stop_positions:32 \
-               framing:35 \
-               queues:36 \
-               abort:33 \
-               reset:34 \
-               soft:37 \
-               soft_recovery:39 \
-               corners:81 \
-               early_decision:84
+# The runner takes the netlist build as the reduced configuration of a folder
+# of its own, so the RTL builds are not touched
+GLS_LIST    := $(ROOT)/dv/gls/gls.list
+GLS_RUN_DIR := $(GLS_WORK)/sim
 
 .PHONY: gls gls-netlist gls-icarus-x gls-icarus-random gls-reset gls-x-decode \
         gls-random-decode gls-decode
@@ -200,27 +193,17 @@ gls-x-decode: gls-icarus-x
 	$(call gls_icarus_run,x,x_decode.log,+DECODE +CODE=$(GLS_CODE))
 	grep -q "^GLS PASS" $(GLS_WORK)/x_decode.log
 
-# Every test runs, and the target fails at the end if any of them failed. The
-# last result line of a log decides, as in the test lists.
+# Every test runs, and the target fails at the end if any run failed that is
+# not marked known. The last result line of a log decides, as in the test
+# lists.
 gls-decode: gls-netlist
 	$(MAKE) --no-print-directory -C $(ROOT) $(SIM_DIR)/gls/Vnyl_tb SIM_NETLIST=$(GLS_NET)
-	failed=""; \
-	for run in $(GLS_TESTS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(GLS_WORK)/decode_$${test}_$$seed.log; \
-	  start=$$(date +%s); \
-	  if (cd $(ROOT) && timeout $(GLS_TIMEOUT) stdbuf -oL $(SIM_DIR)/gls/Vnyl_tb +TEST=$$test \
-	        +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	        +CASES=$(ROOT)/dv/tests/cases > $$log 2>&1) \
-	     && test "$$(grep -E '^TEST (PASSED|FAILED)' $$log | tail -n 1)" = "TEST PASSED"; then \
-	    result=pass; \
-	  else \
-	    result=FAIL; failed="$$failed $$test"; tail -n 20 $$log; \
-	  fi; \
-	  printf '%-16s %4s %6s s  %-4s  %s\n' $$test $$seed $$(( $$(date +%s) - start )) $$result \
-	    "$$(grep -E '^\[[0-9]+\] [0-9]+ jobs completed' $$log | tail -n 1 || true)"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "gls-decode: failed:$$failed"; exit 1; fi; \
-	echo "gls-decode: $(words $(GLS_TESTS)) tests passed"
+	mkdir -p $(GLS_RUN_DIR)/reduced
+	ln -sfn $(SIM_DIR)/gls/Vnyl_tb $(GLS_RUN_DIR)/reduced/Vnyl_tb
+	$(PYTHON) $(ROOT)/dv/tools/run_tests.py --list $(GLS_LIST) --sim-dir $(GLS_RUN_DIR) \
+	  --log-dir $(GLS_WORK)/decode --cases $(ROOT)/dv/tests/cases --root $(ROOT) \
+	  --jobs $(GLS_JOBS) --timeout $(GLS_TIMEOUT)
+	@grep -HE '^\[[0-9]+\] [0-9]+ jobs completed' $(GLS_WORK)/decode/*.log | sed 's|^.*/||' || true
 
 # =============================================================================
 # Tracking engine

@@ -1776,7 +1776,10 @@ package nyl_tb_pkg;
   function automatic bit port_test(string name);
     case (name)
       "reduced_smoke", "corners", "stop_positions", "early_decision", "soft", "soft_recovery",
-      "framing", "abort", "queues", "reset":
+      "framing", "abort", "queues", "reset",
+      "limit_max", "partial_walk", "probe_tid", "apb_reset", "code_limits", "bad_table",
+      "reset_apb", "repeat_columns", "sticky_meet", "unfence_meet", "fence_meet",
+      "code_payload", "table_clear", "clear_timing":
       return 1'b1;
       default: return 1'b0;
     endcase
