@@ -312,8 +312,8 @@ node unit drops the writes of a poisoned layer visit.
 ``make gls`` synthesizes the reduced build (Z = 32, early decision and soft
 input) with the flow's Yosys step and simulates its netlist
 (``1_2_yosys.v``) with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``)
-and the behavioural macro models of ``dv/macros``. The netlist has 102,578
-cells: 102,508 standard cells, of which 12,475 are flops (5,773 with
+and the behavioural macro models of ``dv/macros``. The netlist has 102,443
+cells: 102,373 standard cells, of which 12,496 are flops (5,989 with
 asynchronous reset), and 70 macros (67 ``fakeregfile_128x64`` and 3
 ``fakeram7_64x256``). The simulations are zero-delay, and the specify blocks
 of the cell models are ignored.
@@ -327,7 +327,7 @@ Target                   Simulator  Start state                             Test
 ``gls-reset``            Icarus     Every flop and macro word unknown       Reset and registers
 ``gls-x-decode``         Icarus     Every flop and macro word unknown       Reset, registers, one job
 ``gls-random-decode``    Icarus     Flops unknown, macro words random       Reset, registers, one job
-``gls-decode``           Verilator  Flops and macro words random            Ten top-level tests
+``gls-decode``           Verilator  Flops and macro words random            24 top-level tests
 =======================  =========  ======================================  ===========================
 
 Every run fails on an unknown control output, a mismatch against its
@@ -347,13 +347,17 @@ for four cycles, releases it and then:
 * reads ``ID``, ``CAPABILITY``, ``LIMITS``, ``QUEUE_STATUS``,
   ``ERR_STATUS`` and ``IRQ_STATUS`` and compares them with their reset
   values, with the ``ID`` value taken from the register table of the
-  interface specification by ``make gls``,
+  interface specification by ``make gls``. ``QUEUE_STATUS`` must show
+  ``CT_CLEARING``, because the read falls in the code table clearing after
+  reset,
 * makes a read of an unmapped offset, checks ``pslverr``, the
   ``BAD_ACCESS`` bit and the ``ERROR`` interrupt cause, enables the cause,
   checks ``irq`` and clears the bit again.
 
-With ``+DECODE`` it then loads the code ``small`` (read from the test cases)
-into slot 0 and runs one hard-read job on the all-zero codeword with its
+With ``+DECODE`` it then polls ``QUEUE_STATUS`` every 100 cycles until
+``CT_CLEARING`` is clear, which must happen within 3,600 cycles, and checks
+that both queues are empty. It then loads the code ``small`` (read from the
+test cases) into slot 0 and runs one hard-read job on the all-zero codeword with its
 first bit read as a one. Every output beat must be known and zero, carry
 the job tag and end with TLAST on the eighth beat with the pass flag clear.
 The completion record must show the tag, ``CRC_FAIL`` (the all-zero payload
@@ -382,11 +386,13 @@ or injects faults cannot run on a netlist, so this build accepts only the
 tests that do neither and fails any other test. The RTL builds are unchanged.
 
 The tests that ``gls-decode`` runs are given in the table below. They are
-the reduced runs of the CI list that read no probe and inject no fault, with
-the same seeds, and they are listed in ``GLS_TESTS`` of ``syn/synth.mk``.
-Each runs with ``+verilator+rand+reset+2``, so every flop and macro word
-starts random. Every test of the list runs, and the target fails when any
-run fails, times out or does not end with ``TEST PASSED``.
+every reduced run of the CI list that reads no probe and injects no fault,
+with the same seeds, and they are listed in ``dv/gls/gls.list``. The runs
+take ``GLS_JOBS`` jobs (2 by default) through ``dv/tools/run_tests.py``,
+with ``+verilator+rand+reset+2``, so every flop and macro word starts
+random. Every run of the list runs, and the target fails when a run that is
+not marked ``known:`` fails, times out or does not end with ``TEST
+PASSED``.
 
 ==================  ====  =====================================================
 Test                Seed  Reached at the ports
@@ -411,18 +417,46 @@ Test                Seed  Reached at the ports
                           offset, limits zero to three
 ``early_decision``  84    Early decision against the same codewords without,
                           write counters against the model
+``limit_max``       64    Iteration limit 255 with stall window 0 at full
+                          input rate
+``partial_walk``    75    Short frames and frames aborted mid-frame, then good
+                          jobs
+``probe_tid``       83    Unknown and fenced frames whose later beats carry a
+                          waiting tag, with ``s_axis_tready`` low and high
+``apb_reset``       86    Register write, submit and read cut by ``rst_n`` in
+                          each APB phase
+``code_limits``     85    A code at every table limit beside the main code,
+                          hard and soft reads
+``bad_table``       93    Broken and unwritten code table entries, each job
+                          completing once with a consistent record and frame
+``reset_apb``       95    Writes and a submit across the reset window and the
+                          first cycles out of reset
+``repeat_columns``  97    Rows that repeat a column, records, frames and
+                          performance counters against the model
+``sticky_meet``     102   A W1C clear of ``UNKNOWN_FRAME`` aimed at the
+                          discard that sets it
+``unfence_meet``    104   A submit of a fenced tag aimed at the discard that
+                          clears the fence
+``fence_meet``      106   ``ABORT`` and ``TAG_RELEASE`` aimed at the flush that
+                          fences a tag
+``code_payload``    111   Headers with one and two information columns,
+                          refused and accepted, and jobs on them
+``table_clear``     122   Unwritten entries after reset in every slot end
+                          ``PARITY_ERROR``
+``clear_timing``    124   Accesses held through reset and placed in the last
+                          cycle of the code table clearing and the first after
 ==================  ====  =====================================================
 
-Most other tests of the CI list cannot run on a netlist. ``parity``,
-``parity_load``, ``walk_parity`` and ``table_entries`` inject faults into
-the memories. ``abort_traffic``, ``code_writes``, ``queue_traffic``,
-``reset_control``, ``abort_output``, ``slot0_write``, ``abort_flush``,
-``bank_turn``, ``abort_offered``, ``abort_walk``, ``irq_causes``,
-``full_queues``, ``submit_rules``, ``fail_fast`` and ``throughput`` time
-their steps or judge their results from the hand-over probes. A few tests
-that read no probe (for example ``code_limits``, ``bad_table`` and
-``apb_reset``) are left out to keep the runs short, and the netlist build
-refuses them until they are added to its list.
+The other 22 reduced runs of the CI list cannot run on a netlist.
+``parity``, ``parity_load``, ``walk_parity``, ``table_entries``,
+``copy_a_shift``, ``parity_close_abort`` and ``parity_drop_abort`` inject
+faults into the memories. ``abort_traffic``, ``code_writes``,
+``queue_traffic``, ``reset_control``, ``fail_fast``, ``abort_output``,
+``slot0_write``, ``abort_flush``, ``abort_walk``, ``abort_offered``,
+``irq_causes``, ``full_queues``, ``submit_rules``, ``abort_boundary`` and
+``abort_held`` time their steps or judge their results from the hand-over
+probes. The same holds for ``bank_turn`` and ``throughput``, which run on
+the default build only.
 
 Verilator compiles the platform's combinational cells as they are, but the
 outputs of its flop primitives change within the clock edge, so the macro
@@ -438,49 +472,78 @@ MB with the platform's flops, which took 19 minutes and 3.4 GB to build).
 5.3 Results
 -----------
 
-The results of one ``make gls`` are given in the table below. The netlist
-and the Icarus and Verilator results are from a whole ``make gls`` on a
-clean clone of the final sources, which passed in 1,218 s of wall time with
-layouts running beside it. The wall times and peak memory of the steps are
-from an earlier run on the sources before the last changes to the check
-node unit, the job queue and the input unit, which passed alike. Wall times
-were taken on the shared machine with other jobs running, and those of the
-Icarus runs include the compile. The peak memory of the Icarus runs is that
-of the whole ``make gls``.
+The results of ``make gls`` on commit ``73e575f`` are given in the table
+below. The steps ran through their own targets, the Icarus runs one after
+another and the Verilator runs on two jobs. The machine was shared with
+other synthesis and simulation runs at a load of 20 to 28 on its eight
+cores, and each Verilator run received about an eighth of a core, so the
+wall times are several times those of a quiet machine. The three Icarus
+runs were timed together, with their compiles.
 
-=====================================  ==========================  ==========  ===========
-Step                                   Result                      Wall time   Peak memory
-=====================================  ==========================  ==========  ===========
-Synthesis of the reduced build         102,969 cells               7 min 22 s  0.6 GB
-``gls-reset``                          Pass, 202 ns simulated      34 s        1.2 GB
-``gls-x-decode``                       Pass, 1,297 ns simulated    52 s        1.2 GB
-``gls-random-decode``                  Pass, 1,297 ns simulated    70 s        1.2 GB
-Verilator build of ``gls``             No warning                  4 min 37 s  1.9 GB
-``gls-decode``                         10 of 10 tests pass         108 s
-=====================================  ==========================  ==========  ===========
+=====================================  ==========================  ============  ==========
+Step                                   Result                      Wall time     CPU time
+=====================================  ==========================  ============  ==========
+Synthesis of the reduced build         102,443 cells               18 min 18 s
+``gls-reset``                          Pass, 202 ns simulated      28 min 43 s
+``gls-x-decode``                       Pass, 9,614 ns simulated
+``gls-random-decode``                  Pass, 9,614 ns simulated
+Verilator build of ``gls``             No warning, 60 MB of C++    23 min 6 s
+``gls-decode``                         24 of 24 runs pass          43 min 38 s   11 min 19 s
+=====================================  ==========================  ============  ==========
 
-The runs of ``gls-decode`` are given in the table below. Every run ended
-with ``TEST PASSED`` and no error. Jobs are the jobs completed, as the
-testbench counts them at the end of the test.
+The whole target was not timed on a quiet machine, so whether it stays
+within 20 minutes there is not shown. An earlier run on a quieter machine,
+before the code table clearing and the added tests, took 1,218 s, with
+synthesis 7 min 22 s, the Verilator build 4 min 37 s, the three Icarus runs
+2 min 36 s and the ten Verilator runs 108 s. Against that run the cost has
+grown in two places. The Icarus decode runs now wait out the 3,200 cycles
+of the code table clearing before they load the code, so they simulate
+9,614 ns instead of 1,297 ns, which is expected to add several minutes. The
+ten Verilator runs took 301 s of CPU time here against their 108 s of wall
+time then, so the 679 s of all 24 runs point to about 4 minutes on one job
+and 2 minutes on two. The whole target is therefore expected to exceed 20
+minutes on a quiet machine, mainly because of the Icarus runs.
 
-==================  ====  ====  ================================================  ======  =========
-Test                Seed  Jobs  Status                                            Cycles  Wall time
-==================  ====  ====  ================================================  ======  =========
-``reduced_smoke``   31    76    66 ``SUCCESS``, 2 ``CRC_FAIL``, 8 ``LIMIT``       29,635  20 s
-``stop_positions``  32    104   32 ``SUCCESS``, 40 ``LIMIT``, 32 ``ABORTED``      19,886  14 s
-``framing``         35    36    26 ``SUCCESS``, 1 ``ABORTED``, 9 ``INPUT_ERROR``  6,395   4 s
-``queues``          36    57    57 ``SUCCESS``                                    13,922  9 s
-``abort``           33    42    27 ``SUCCESS``, 2 ``LIMIT``, 13 ``ABORTED``       11,008  8 s
-``reset``           34    16    16 ``SUCCESS``                                    7,422   6 s
-``soft``            37    60    35 ``SUCCESS``, 25 ``LIMIT``                      34,917  25 s
-``soft_recovery``   39    12    6 ``SUCCESS``, 6 ``STALL``                        6,902   4 s
-``corners``         81    24    13 ``SUCCESS``, 1 ``CRC_FAIL``, 10 ``LIMIT``      10,690  7 s
-``early_decision``  84    52    43 ``SUCCESS``, 9 ``LIMIT``                       16,635  11 s
-==================  ====  ====  ================================================  ======  =========
+The runs of ``gls-decode`` are given in the table below. Jobs are the jobs
+completed, as the testbench counts them at the end of the test. The status
+counts are those of the records that the completion poller took, so they
+fall short of the jobs in tests that pop some records themselves.
+
+==================  ====  ====  ================================================  ======  =========  ========
+Test                Seed  Jobs  Status                                            Cycles  Wall time  CPU time
+==================  ====  ====  ================================================  ======  =========  ========
+``reduced_smoke``   31    76    66 ``SUCCESS``, 2 ``CRC_FAIL``, 8 ``LIMIT``       32,831  296 s      51 s
+``stop_positions``  32    104   32 ``SUCCESS``, 40 ``LIMIT``, 32 ``ABORTED``      23,066  204 s      37 s
+``abort``           33    42    27 ``SUCCESS``, 2 ``LIMIT``, 13 ``ABORTED``       14,264  183 s      23 s
+``reset``           34    16    16 ``SUCCESS``                                    22,654  349 s      34 s
+``framing``         35    36    26 ``SUCCESS``, 1 ``ABORTED``,                    9,554   150 s      14 s
+                                9 ``INPUT_ERROR``
+``queues``          36    57    57 ``SUCCESS``                                    17,169  212 s      26 s
+``soft``            37    60    35 ``SUCCESS``, 25 ``LIMIT``                      38,136  418 s      55 s
+``soft_recovery``   39    12    6 ``SUCCESS``, 6 ``STALL``                        10,154  76 s       13 s
+``limit_max``       64    3     2 ``SUCCESS``, 1 ``LIMIT``                        20,776  254 s      30 s
+``partial_walk``    75    10    2 ``SUCCESS``, 4 ``ABORTED``, 4 ``INPUT_ERROR``   4,432   37 s       5 s
+``probe_tid``       83    24    20 ``SUCCESS``, 4 ``ABORTED``                     7,857   81 s       10 s
+``apb_reset``       86    2     2 ``SUCCESS``                                     29,011  323 s      39 s
+``corners``         81    24    13 ``SUCCESS``, 1 ``CRC_FAIL``, 10 ``LIMIT``      13,882  127 s      16 s
+``early_decision``  84    52    43 ``SUCCESS``, 9 ``LIMIT``                       19,837  272 s      31 s
+``code_limits``     85    25    21 ``SUCCESS``, 1 ``CRC_FAIL``, 3 ``LIMIT``       75,584  849 s      110 s
+``bad_table``       93    60    28 ``SUCCESS``, 12 ``LIMIT``                      27,704  352 s      42 s
+``reset_apb``       95    4     4 ``SUCCESS``                                     14,727  168 s      21 s
+``repeat_columns``  97    32    23 ``SUCCESS``, 2 ``CRC_FAIL``, 6 ``LIMIT``,      23,718  202 s      33 s
+                                1 ``STALL``
+``sticky_meet``     102   17    2 ``SUCCESS``, 15 ``ABORTED``                     5,767   36 s       7 s
+``unfence_meet``    104   13    2 ``SUCCESS``, 11 ``ABORTED``                     5,243   31 s       6 s
+``fence_meet``      106   33    17 ``SUCCESS``, 1 ``ABORTED``,                    8,635   37 s       9 s
+                                6 ``INPUT_ERROR``
+``code_payload``    111   3     2 ``SUCCESS``, 1 ``CRC_FAIL``                     4,040   8 s        3 s
+``table_clear``     122   15    8 ``SUCCESS``, 7 ``PARITY_ERROR``                 19,773  189 s      27 s
+``clear_timing``    124   5     4 ``SUCCESS``, 1 ``PARITY_ERROR``                 24,210  265 s      36 s
+==================  ====  ====  ================================================  ======  =========  ========
 
 The runs were not compared with RTL runs of the same seeds record by
-record. A whole ``make gls`` with the netlist and the Verilator build up to
-date took 4 min 18 s.
+record. The cycle counts are about 3,200 cycles higher than in the earlier
+run for every reset, because of the code table clearing.
 
 In ``gls-reset`` every control output is known from the end of reset and
 every register read matches. While the block is idle only ``m_axis_tdata``
@@ -491,6 +554,13 @@ In ``gls-random-decode`` the job completes with ``CRC_FAIL`` in 2 iterations
 and every output is known, so flops that start unknown do not reach the
 outputs. ``gls-x-decode`` runs the same job with every memory word unknown
 as well, and passes with the same record.
+
+After the code table clearing was added to the block, ``gls-reset`` failed,
+because the test expected ``QUEUE_STATUS`` to read 0x00020000 right after
+reset and it read 0x00060000 (``CT_CLEARING`` set, as the interface
+specification requires), and the decode runs would have had their
+``CT_DATA`` writes refused. The test now expects the bit and waits for the
+clearing to end before it loads the code.
 
 Two changes to the RTL came from these runs. The first iteration reads sign
 and magnitude words that were never written in the codeword. Their

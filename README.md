@@ -116,7 +116,7 @@ The commits after it change documents and one comment of the memory wrapper.
 | `make ed-measure`, `make ed-fer` | Early-decision write cut and frame error rates on the reference model, outside CI |
 | `make synth` | Full-size synthesis and static timing with the OpenROAD flow on ASAP7, outside CI |
 | `make pnr` | Layout of every unit in turn from one config and SDC, outside CI |
-| `make gls` | The reduced build's synthesized netlist in Icarus from an unknown state (reset, registers and one decode) and under ten top-level tests in Verilator (`reduced_smoke`, `stop_positions`, `framing`, `queues`, `abort`, `reset`, `soft`, `soft_recovery`, `corners`, `early_decision`), outside CI |
+| `make gls` | The reduced build's synthesized netlist in Icarus from an unknown state (reset, registers and one decode) and under the 24 top-level runs of `dv/gls/gls.list` in Verilator, outside CI |
 
 The shipped builds are `default` (Z = 256 with early decision and soft
 input), `no_ed`, `no_soft`, `minimal` (both options removed) and `reduced`
@@ -173,8 +173,8 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 | Layout of `nyl_ingest` (Z = 32), same figures, on the sources before its reset job and token registers | 10,140 cells, 1,158.6 um2, +257.2, +676.3, +28.6, +15.8 ps, 0, 0 (-1.8 ps BC hold in the first attempt, with 150 ps of port latency) | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
 | Layout of `nyl_code_table`, same figures | 5,147 cells (26 fakeregfile_128x64), 7,745.0 um2, +706.3, +1,285.8, +81.2, +19.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
 | Layout of `nyl_banks` (Z = 32), same figures, on the sources before the removal of the memory wrapper's unused shared write registers | 9,689 cells (20 fakeregfile_128x64), 6,569.7 um2, +603.9, +1,326.7, +89.9, +1.6 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
-| Reduced build netlist (102,969 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
-| Same netlist under the top-level testbench in Verilator, the ten tests of the reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 10 of 10 pass (479 jobs in 157,412 cycles, 108 s) | all pass | `make gls` (`gls-decode`) |
+| Reduced build netlist (102,443 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access, the code table clearing and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
+| Same netlist under the top-level testbench in Verilator, the 24 reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 24 of 24 pass (725 jobs in 473,024 cycles) | all pass | `make gls` (`gls-decode`) |
 
 ## Read-threshold tracking engine
 
@@ -263,7 +263,7 @@ fails, or a weakness found in review, with its reason.
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete: `make pnr` fails | Six of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and, in its third attempt, the only layout on the machine, `nyl_banks`. Two have no routed result after two attempts each. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired both times, and its second attempt ended the first detailed routing pass with 6,537 violations and was stopped by the kernel for want of memory at 8.4 GB in the second pass (4,940 violations at 30 %), while other runs shared the machine. Where its violations sit has not been found yet. `nyl_cnu` (Z = 16) stopped in hold repair in its first attempt, because its clock tree had 386 ps of skew at BC around the macros. Built without the macros as obstructions and with its ports timed against 260 ps, the second attempt repaired hold and passed global routing, ended its first detailed routing pass with 5,915 violations, and was stopped at 10.3 GB in the second pass to keep the machine's memory for the other runs. Neither was run again alone, because one layout at a time held the machine and `nyl_banks` took 146 minutes. The layouts ran on the sources before the last changes of the units (the reset registers of `nyl_ingest`, the poisoned layer visits of `nyl_cnu`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
 | Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before seven changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write, the shared pin copy loop of the one-read one-write memory wrapper, the removal of that wrapper's unused shared write registers from its macro variant, the code table clearing after reset (a counter and a 2:1 multiplexer in front of the table's write port) and the copy A shift check of the scheduler (an 8-bit compare beside the column compare on the copy A error path). The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. The unused shared write registers were already dropped by synthesis, and without them the full-size check node unit keeps the same flops and cells in Yosys. |
-| Gate-level runs cover ten top-level tests | `make gls` runs 10 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, with checks at the ports only, and one decode in Icarus. The 12 reduced runs added since the ten were chosen are not run on the netlist. Of the other 24 runs that the list held then, 13 read the hand-over probes and 4 inject faults, so they cannot run on a netlist, and 7 that read neither (`apb_reset`, `bad_table`, `code_limits`, `limit_max`, `partial_walk`, `probe_tid`, `reset_apb`) are left out to keep the runs short. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. |
+| Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 22 cannot run on a netlist, because 15 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
 | Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
