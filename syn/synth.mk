@@ -132,26 +132,19 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow $(SYN_STA_TCL) | $(PNR_WORK)
 # under NYL_MACRO_X_START, every macro word too. It runs the reset and register
 # test, then the same test with one decode added, and that decode again with
 # the macros started random as in the RTL builds. Verilator runs the tests of
-# GLS_TESTS one after another, with checks at the ports only. Every run fails
-# on an unknown control output, a mismatch or a time-out. The expected ID value
-# is read from the register table of the interface specification.
+# GLS_LIST on GLS_JOBS jobs, with checks at the ports only. Every run fails on
+# an unknown control output, a mismatch or a time-out. The expected ID value is
+# read from the register table of the interface specification.
 GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/\1/p' \
                  $(ROOT)/doc/interface.rst)
 GLS_CODE    := $(ROOT)/dv/tests/cases/small.code
 GLS_TIMEOUT ?= 5400
+GLS_JOBS    ?= 2
 
-# Top-level tests that read no probe and inject no fault, each as test:seed
-# with the seed of its reduced run in the CI list
-GLS_TESTS   := reduced_smoke:31 \
-               stop_positions:32 \
-               framing:35 \
-               queues:36 \
-               abort:33 \
-               reset:34 \
-               soft:37 \
-               soft_recovery:39 \
-               corners:81 \
-               early_decision:84
+# The runner takes the netlist build as the reduced configuration of a folder
+# of its own, so the RTL builds are not touched
+GLS_LIST    := $(ROOT)/dv/gls/gls.list
+GLS_RUN_DIR := $(GLS_WORK)/sim
 
 .PHONY: gls gls-netlist gls-icarus-x gls-icarus-random gls-reset gls-x-decode \
         gls-random-decode gls-decode
@@ -200,27 +193,17 @@ gls-x-decode: gls-icarus-x
 	$(call gls_icarus_run,x,x_decode.log,+DECODE +CODE=$(GLS_CODE))
 	grep -q "^GLS PASS" $(GLS_WORK)/x_decode.log
 
-# Every test runs, and the target fails at the end if any of them failed. The
-# last result line of a log decides, as in the test lists.
+# Every test runs, and the target fails at the end if any run failed that is
+# not marked known. The last result line of a log decides, as in the test
+# lists.
 gls-decode: gls-netlist
 	$(MAKE) --no-print-directory -C $(ROOT) $(SIM_DIR)/gls/Vnyl_tb SIM_NETLIST=$(GLS_NET)
-	failed=""; \
-	for run in $(GLS_TESTS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(GLS_WORK)/decode_$${test}_$$seed.log; \
-	  start=$$(date +%s); \
-	  if (cd $(ROOT) && timeout $(GLS_TIMEOUT) stdbuf -oL $(SIM_DIR)/gls/Vnyl_tb +TEST=$$test \
-	        +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	        +CASES=$(ROOT)/dv/tests/cases > $$log 2>&1) \
-	     && test "$$(grep -E '^TEST (PASSED|FAILED)' $$log | tail -n 1)" = "TEST PASSED"; then \
-	    result=pass; \
-	  else \
-	    result=FAIL; failed="$$failed $$test"; tail -n 20 $$log; \
-	  fi; \
-	  printf '%-16s %4s %6s s  %-4s  %s\n' $$test $$seed $$(( $$(date +%s) - start )) $$result \
-	    "$$(grep -E '^\[[0-9]+\] [0-9]+ jobs completed' $$log | tail -n 1 || true)"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "gls-decode: failed:$$failed"; exit 1; fi; \
-	echo "gls-decode: $(words $(GLS_TESTS)) tests passed"
+	mkdir -p $(GLS_RUN_DIR)/reduced
+	ln -sfn $(SIM_DIR)/gls/Vnyl_tb $(GLS_RUN_DIR)/reduced/Vnyl_tb
+	$(PYTHON) $(ROOT)/dv/tools/run_tests.py --list $(GLS_LIST) --sim-dir $(GLS_RUN_DIR) \
+	  --log-dir $(GLS_WORK)/decode --cases $(ROOT)/dv/tests/cases --root $(ROOT) \
+	  --jobs $(GLS_JOBS) --timeout $(GLS_TIMEOUT)
+	@grep -HE '^\[[0-9]+\] [0-9]+ jobs completed' $(GLS_WORK)/decode/*.log | sed 's|^.*/||' || true
 
 # =============================================================================
 # Tracking engine
@@ -297,20 +280,20 @@ trk-netlist: check-flow | $(TRK_SYN_WORK)
 # -----------------------------------------------------------------------------
 
 # Icarus starts every flop and macro word unknown and runs reset, register
-# reads, a context write and one hard-read job. Verilator runs one top-level
-# test of the engine's testbench with every flop and macro word random, built
-# under NYL_NETLIST so that the testbench checks at the ports only. Both fail
-# on an unknown control output, a mismatch or a time-out. The expected ID
-# value is read from the register table of the engine's interface
-# specification.
+# reads, a context write and one hard-read job. Verilator runs the top-level
+# tests of TRK_GLS_LIST with every flop and macro word random, built under
+# NYL_NETLIST so that the testbench checks at the ports only. Both fail on an
+# unknown control output, a mismatch or a time-out. The expected ID value is
+# read from the register table of the engine's interface specification.
 TRK_GLS_TB      := $(ROOT)/dv/trk/gls/nyl_trk_gls_tb.sv
 TRK_GLS_ID      := $(shell sed -n 's/^0x000 *``ID`` *RO *0x\([0-9A-Fa-f]\{8\}\) *$$/\1/p' \
                      $(ROOT)/doc/trk_interface.rst)
 TRK_GLS_MACRO   := $(GLS_MACROS)/fakeregfile_128x64.sv
 TRK_GLS_TIMEOUT ?= 1800
 
-# The top-level test as test:seed, the smoke run of the engine's test list
-TRK_GLS_TEST    := smoke:2
+TRK_GLS_JOBS    ?= 2
+TRK_GLS_LIST    := $(ROOT)/dv/trk/gls/gls.list
+TRK_GLS_RUN_DIR := $(TRK_GLS_WORK)/sim
 TRK_GLS_VDIR    := $(TRK_GLS_WORK)/verilator
 TRK_GLS_FLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_trk_tb \
                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -353,16 +336,17 @@ $(TRK_GLS_VDIR)/Vnyl_tb: $(TRK_NET) $(wildcard $(ROOT)/dv/trk/tb/*) \
 	  -F $(ROOT)/dv/trk/tb/nyl_trk_tb.f \
 	  > $(TRK_GLS_VDIR)/build.log 2>&1 || { tail -n 40 $(TRK_GLS_VDIR)/build.log; exit 1; }
 
-# The last result line of the log decides, as in the test lists
+# The runner takes the netlist build as the default configuration of a folder
+# of its own. The last result line of a log decides, as in the test lists.
 gls-trk-top: trk-netlist
 	$(MAKE) --no-print-directory -C $(ROOT) $(TRK_GLS_VDIR)/Vnyl_tb
-	test=$(word 1,$(subst :, ,$(TRK_GLS_TEST))); seed=$(word 2,$(subst :, ,$(TRK_GLS_TEST))); \
-	  log=$(TRK_GLS_WORK)/top_$${test}_$$seed.log; \
-	  (cd $(ROOT) && timeout $(TRK_GLS_TIMEOUT) stdbuf -oL $(TRK_GLS_VDIR)/Vnyl_tb +TEST=$$test \
-	    +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1) \
-	  || { tail -n 20 $$log; exit 1; }; \
-	  tail -n 5 $$log; \
-	  test "$$(grep -E '^TEST (PASSED|FAILED)' $$log | tail -n 1)" = "TEST PASSED"
+	mkdir -p $(TRK_GLS_RUN_DIR)/default
+	ln -sfn $(TRK_GLS_VDIR)/Vnyl_tb $(TRK_GLS_RUN_DIR)/default/Vnyl_tb
+	$(PYTHON) $(ROOT)/dv/tools/run_tests.py --list $(TRK_GLS_LIST) --sim-dir $(TRK_GLS_RUN_DIR) \
+	  --log-dir $(TRK_GLS_WORK)/top --cases $(ROOT)/dv/trk/tests --root $(ROOT) \
+	  --jobs $(TRK_GLS_JOBS) --timeout $(TRK_GLS_TIMEOUT)
+	@grep -HE 'records, [0-9]+ context checks|lookups checked' $(TRK_GLS_WORK)/top/*.log \
+	  | sed 's|^.*/||' || true
 
 # =============================================================================
 # Timing and summary script

@@ -401,9 +401,14 @@ class nyl_trk_env;
     expect_write = model.record_writes.size() != 0 && model.record_writes[0];
     expect_word = (model.record_words.size() != 0) ? model.record_words[0] : '0;
     void'(model.pop());
+`ifdef NYL_NETLIST
+    if (expected.status inside {TrkUpdated, TrkOneSided}) offset_taken(expected.ctx, expected.offset);
+    if (item.abort_window) fail("an abort outcome cannot be judged on a netlist");
+`else
     find_push(item);
     if (item.abort_window) check_abort_outcome(item, got);
     check_write(item, expect_write, expect_word);
+`endif
 
     records++;
     status_count[got.status]++;
@@ -602,6 +607,9 @@ class nyl_trk_env;
     ctx_command(ctx, 1'b1, word, 0, 0, refused);
     ctx_wait(1'b0, ctx);
     model.context_write(ctx, word);
+`ifdef NYL_NETLIST
+    offset_taken(ctx, word.offset);
+`endif
     word_known[ctx] = 1'b1;
     fw.put();
   endtask
@@ -651,6 +659,9 @@ class nyl_trk_env;
   // Flip one bit of a stored word
   task corrupt(int ctx, int bit_index);
     fault_t request;
+`ifdef NYL_NETLIST
+    fail("a netlist has no fault hook");
+`endif
     request.ctx = ctx;
     request.bit_index = bit_index;
     fault_requests.push_back(request);
