@@ -114,11 +114,11 @@ formal: formal-trk
 
 # Model self-check, unit tests of the hardest units and the top-level list.
 # Another makefile adds its own targets with TEST_TARGETS +=. The top-level
-# builds overlap the other tests, and their runs start after them.
+# builds take longest, so they start first, and their runs start as soon as
+# they are built. Their compiles and runs take their job slots from this make.
 TEST_TARGETS += code-check test-model test-unit test-trk
 
-test: $$(TEST_TARGETS) sim-build
-	$(MAKE) test-top
+test: test-top $$(TEST_TARGETS)
 
 test-unit: test-unit-cnu test-unit-sched test-unit-sched-limit
 
@@ -142,10 +142,10 @@ test-unit-sched: $(BUILD)/unit/sched/coverage.dat
 $(UNIT_DATA): $(BUILD)/unit/%/coverage.dat: $(UNIT_DEPEND) $$(wildcard $(ROOT)/dv/unit/$$*/*) \
                                            $$(TEST_FORCE)
 	rm -f $@
-	$(MAKE) -C dv/unit/$* test-all BUILD=$(BUILD)/unit/$*
+	$(MAKE) -C dv/unit/$* test-all BUILD=$(BUILD)/unit/$* $(SIM_CACHE)
 
 test-unit-sched-limit:
-	$(MAKE) -C dv/unit/sched_limit test BUILD=$(BUILD)/unit/sched_limit
+	$(MAKE) -C dv/unit/sched_limit test BUILD=$(BUILD)/unit/sched_limit $(SIM_CACHE)
 
 clean:
 	rm -rf $(BUILD)

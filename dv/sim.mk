@@ -24,9 +24,24 @@ SIM_JOBS     ?= $(shell nproc)
 SIM_TIMEOUT  ?= 900
 LONG_TIMEOUT ?= 7200
 
-# Testbench and model warnings are waived in dv/tb/nyl_tb.vlt, so RTL warnings stay fatal
-SIM_FLAGS := --binary --timing --assert -j 0 --timescale 1ns/1ps --top-module nyl_tb \
-             -CFLAGS -O2
+# Testbench and model warnings are waived in dv/tb/nyl_tb.vlt, so RTL warnings stay fatal.
+# Verilator writes the C++ and make compiles it in its own job slots, so the
+# compiles of every build share the -j of the calling make. The small class
+# files are compiled in eight groups, whatever the machine, because each
+# compile loads a 100 MB precompiled header first.
+SIM_FLAGS := --main --exe --timing --assert --timescale 1ns/1ps --top-module nyl_tb \
+             --output-groups 8
+
+# Only the per-cycle code is optimized. The constructors and the coverage
+# tables run once, and without optimization they compile in a third of the time.
+SIM_OPT := OPT_FAST=-O2 OPT_GLOBAL=-O2
+
+# Builds share one object cache when ccache is installed. A caller that names
+# its own cache, as make mutants does, keeps it.
+SIM_CACHE_DIR ?= $(or $(CCACHE_DIR),$(BUILD)/ccache)
+ifneq ($(shell command -v ccache),)
+SIM_CACHE ?= OBJCACHE=ccache CCACHE_DIR=$(SIM_CACHE_DIR)
+endif
 
 # The test builds carry the coverage points as well as the assertions, so one
 # pass of the CI list gives the results of make test and the data of make
@@ -58,6 +73,8 @@ $(SIM_DIR)/%/Vnyl_tb: $(SIM_SOURCES)
 	cd $(ROOT) && verilator $(SIM_FLAGS) $($*_SIM) $(SIM_COVER) -Mdir $(SIM_DIR)/$* -o Vnyl_tb \
 	  dv/tb/nyl_tb.vlt -F rtl/nyl.f -F rtl/nyl_checkers.f -F dv/tb/nyl_tb.f \
 	  > $(SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$*/build.log; exit 1; }
+	$(MAKE) -C $(SIM_DIR)/$* -f Vnyl_tb.mk Vnyl_tb $(SIM_OPT) $(SIM_CACHE) \
+	  >> $(SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$*/build.log; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Netlist build

@@ -6,9 +6,11 @@
 """Run a list of top-level simulations and report the results."""
 import argparse
 import concurrent.futures
+import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -57,6 +59,54 @@ def parse_list(path):
     if duplicates:
         raise ValueError(f"{path}: repeated runs {', '.join(duplicates)}")
     return runs
+
+
+class Slots:
+    """Job slots of the calling make, so runs share its -j with builds and other tests.
+
+    The slot make holds for this command is the first. Each further run takes a
+    token from make's job server and gives it back when it ends. Outside a job
+    server only --jobs limits the runs.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = self.write_fd = None
+        auth = ""
+        for flag in os.environ.get("MAKEFLAGS", "").split():
+            if flag.startswith("--jobserver-auth="):
+                auth = flag.split("=", 1)[1]
+        try:
+            if auth.startswith("fifo:"):
+                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR)
+            elif "," in auth:
+                read_fd, write_fd = (int(part) for part in auth.split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except (OSError, ValueError):
+            self.read_fd = self.write_fd = None
+
+    def take(self):
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return b""
+        if self.read_fd is None:
+            return b""
+        while True:
+            try:
+                return os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+
+    def give(self, token):
+        if token:
+            os.write(self.write_fd, token)
+        else:
+            with self.lock:
+                self.own_free = True
 
 
 def execute(run, args):
@@ -137,9 +187,20 @@ def main():
     args.log_dir.mkdir(parents=True, exist_ok=True)
     args.cases = args.cases.resolve()
 
-    # Runs start in list order, so long runs belong at the top of a list
+    # Runs of the 256-lane builds start first, each build's in list order, so
+    # the long runs belong at the top of a list. The table keeps list order.
+    slots = Slots()
+
+    def slotted(run):
+        token = slots.take()
+        try:
+            return execute(run, args)
+        finally:
+            slots.give(token)
+
+    order = sorted(runs, key=lambda run: run.config == "reduced")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        list(pool.map(lambda run: execute(run, args), runs))
+        list(pool.map(slotted, order))
 
     # Results table
     print(f"{'config':<9} {'test':<16} {'seed':>5} {'seconds':>8}  result")
