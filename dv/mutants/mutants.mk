@@ -8,7 +8,10 @@ MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants
 
-# Every mutant gets its own rtl/ copy and build under build/mutants
+# Every mutant gets its own rtl/ copy and build under build/mutants. The
+# builds keep the flags of the test builds and share their object cache, so
+# after make test an unchanged copy compiles nothing and a mutant only what
+# its fault changes.
 mutants: check-tools
 	$(PYTHON) $(ROOT)/dv/mutants/run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  --work $(BUILD)/mutants
+	  --work $(BUILD)/mutants $(if $(SIM_CACHE),--cache $(SIM_CACHE_DIR))
