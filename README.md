@@ -82,24 +82,56 @@ synthesis, and its coverage, mutants and layout are still to be done.
 ## Running the checks
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab`, `make test` with `make formal` beside it, `make coverage` and
-`make mutants`, prints the time of each step and closes with the count of
-steps passed. With fewer than four cores `make formal` runs after `make
-test` instead of beside it. Every test runs once per CI run. The top-level
-and unit test builds carry the coverage points as well as their assertions,
-so `make test` leaves the coverage data and `make coverage` merges and checks
-it without running anything again. `make mutants` builds the unchanged copy
-of each testbench first and every mutant after it through ccache, so a
-mutant recompiles only the C++ that its fault changes. CI must finish within
-30 minutes on eight cores and within 100 minutes on two.
+`make elab`, `make test`, `make coverage` and `make mutants` in turn, prints
+the time of each step and closes with the count of steps passed. On four
+cores or more `make formal` starts first, on half the cores, and runs beside
+all of them, because its solver runs need little memory. With fewer cores it
+runs after `make test`. The four full-size elaborations run at once, each
+with a peak of 3.0 GB. Every test runs once per CI run. The top-level and
+unit test builds carry the coverage points as well as their assertions, so
+`make test` leaves the coverage data and `make coverage` merges and checks it
+without running anything again. In `make test` the three top-level builds
+start first. Verilator only writes their C++, which make compiles in its own
+job slots, and each top-level run takes a job slot as well, so the runs start
+as soon as the builds are done and share the cores with the unit and engine
+tests. Only the per-cycle code of these builds is optimized (`-O2`). The
+builds of one CI run share an object cache in `build/ccache`, and `make
+mutants` builds with the flags of the test builds through it, so the
+unchanged copy of each testbench compiles nothing and a mutant recompiles
+only the C++ that its fault changes. CI must finish within 30 minutes on
+eight cores and within 100 minutes on two.
 
-`.ci/run` was run once on a clean clone of commit `2e64082` with no HOME, on
-eight cores, and passed in 1,790 s (29 min 51 s): `make lint` 15 s, `make
-elab` 255 s, `make test` 1,005 s (114 top-level runs of the decoder and 37
-of the tracking engine, no failure) with `make formal` beside it (591 s),
-`make coverage` 4 s and `make mutants` 511 s. The run took 11,090 s of CPU
-time, so a two-core run needs at least 92 minutes and has not been timed.
-The commits after it change documents and one comment of the memory wrapper.
+`.ci/run` passed on a clean clone of commit `2e64082` with no HOME on eight
+cores in 1,790 s (29 min 51 s) and 11,090 s of CPU time: `make lint` 15 s,
+`make elab` 255 s, `make test` 1,005 s (114 top-level runs of the decoder and
+37 of the tracking engine, no failure) with `make formal` beside it (591 s),
+`make coverage` 4 s and `make mutants` 511 s. On commit `471a5f6`, held to
+two cores (`taskset -c 0,1`) while other work shared the machine, it passed
+in 5,500 s (91 min 40 s) and 10,411 s of CPU time: `make lint` 35 s, `make
+elab` 262 s, `make test` 2,942 s, `make formal` 572 s, `make coverage` 4 s
+and `make mutants` 1,686 s, of which the six unchanged copies took 1,724 s
+of the two job slots. Both runs came before the changes of the CI flow
+described above.
+
+Those changes were measured one step at a time on the same machine, which
+other work kept loaded, so CPU times are compared below and the whole
+`.ci/run` has not been timed with them yet. The table gives each
+measurement and what was run.
+
+| Change | Before | After | What was run |
+| --- | --- | --- | --- |
+| Elaboration without the `opt_expr` that repeats the one of `read_slang` | 138.5 s of CPU | 132.2 s, same netlist (57,519 cells, 5,488,204 wire bits), 2.98 GB peak | `syn/elab.tcl` on the default build, with a `stat` before the checks in both |
+| Constructor and coverage-table C++ of the top-level builds without optimization | 8.5 s of CPU per MB at `-O2` | 3.2 s per MB, so about 80 s less for each 256-lane build (15.1 MB) and 33 s for the reduced one (6.2 MB) | two of these files of the default build compiled both ways |
+| Reduced top-level build compiled by make through the object cache | | 749 s of CPU, 665 MB peak, Verilator's run-time objects taken from the cache | `make -j2 build/sim/reduced/Vnyl_tb` |
+| The 46 reduced runs of the CI list on that build | 90.8 s (sum of run times in the eight-core run) | 89.2 s of CPU, same metrics | `make -j2 test-top` with those runs as the list |
+| Mutants built with the flags of the test builds through their cache | unchanged reduced copy alone: 612 s of a job slot (two-core run) | unchanged reduced copy, M05 and M12 together: 116.6 s of CPU, 57 of 58 compiles from the cache | `dv/mutants/run --only M05,M12` after the reduced test build |
+| Same, scheduler-limit unit test | unchanged copy: 10 s of a job slot | unchanged copy and M08: 10.0 s of CPU, 7 of 8 compiles from the cache | `dv/mutants/run --only M08` after `make test-unit-sched-limit` |
+
+From these figures the two-core run comes to about 77 minutes, most of the
+saving being the compiles of the unchanged mutant copies, and the eight-core
+run to about 21 minutes. Both are projections from step times, not timings.
+
+The make targets are listed in the table below.
 
 | Target | What it runs |
 | --- | --- |
@@ -270,7 +302,7 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI time on two cores not measured | `.ci/run` runs every test once and passed in 29 min 51 s on eight cores, within the 30 minutes. It has not been timed on two cores. Its 11,090 s of CPU time put a two-core run at 92 minutes or more, against the 100-minute limit, so that limit is not shown to hold and has little margin. |
+| CI time on two cores has a small margin | `.ci/run` held to two cores passed in 91 min 40 s on `471a5f6`, against the 100-minute limit, and the eight-core run of `2e64082` took 29 min 51 s, against 30. The changes of the CI flow since then are projected to bring them to about 77 and 21 minutes, and the tracking engine's coverage builds and mutants will add to both. The whole `.ci/run` has not been timed with these changes. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched` stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
