@@ -33,7 +33,8 @@ SIM_FLAGS := --main --exe --timing --assert --timescale 1ns/1ps --top-module nyl
              --output-groups 8
 
 # Only the per-cycle code is optimized. The constructors and the coverage
-# tables run once, and without optimization they compile in a third of the time.
+# tables run once, and without optimization they compile in about a third of
+# the time.
 SIM_OPT := OPT_FAST=-O2 OPT_GLOBAL=-O2
 
 # Builds share one object cache when ccache is installed. A caller that names
