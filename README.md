@@ -123,7 +123,9 @@ measurement and what was run.
 | Elaboration without the `opt_expr` that repeats the one of `read_slang` | 138.5 s of CPU | 132.2 s, same netlist (57,519 cells, 5,488,204 wire bits), 2.98 GB peak | `syn/elab.tcl` on the default build, with a `stat` before the checks in both |
 | Constructor and coverage-table C++ of the top-level builds without optimization | 8.5 s of CPU per MB at `-O2` | 3.2 s per MB, so about 80 s less for each 256-lane build (15.1 MB) and 33 s for the reduced one (6.2 MB) | two of these files of the default build compiled both ways |
 | Reduced top-level build compiled by make through the object cache | | 749 s of CPU, 665 MB peak, Verilator's run-time objects taken from the cache | `make -j2 build/sim/reduced/Vnyl_tb` |
-| The 46 reduced runs of the CI list on that build | 90.8 s (sum of run times in the eight-core run) | 89.2 s of CPU, same metrics | `make -j2 test-top` with those runs as the list |
+| Default top-level build, the first of a run with an empty cache | | 850 s of CPU, 728 MB peak | `make -j4 build/sim/default/Vnyl_tb` |
+| The 46 reduced runs of the CI list on the reduced build | 90.8 s (sum of run times in the eight-core run) | 89.2 s of CPU, same metrics | `make -j2 test-top` with those runs as the list |
+| `stop_positions` and `smoke` on the default build | 26.1 s (eight-core run) | 32.0 s of CPU at a load average above 20, so not a like-for-like figure | `run_tests.py` with those two runs |
 | Mutants built with the flags of the test builds through their cache | unchanged reduced copy alone: 612 s of a job slot (two-core run) | unchanged reduced copy, M05 and M12 together: 116.6 s of CPU, 57 of 58 compiles from the cache | `dv/mutants/run --only M05,M12` after the reduced test build |
 | Same, scheduler-limit unit test | unchanged copy: 10 s of a job slot | unchanged copy and M08: 10.0 s of CPU, 7 of 8 compiles from the cache | `dv/mutants/run --only M08` after `make test-unit-sched-limit` |
 
