@@ -20,7 +20,7 @@ TRK_TIMEOUT   ?= 600
 TRK_CFG       ?= default
 
 TRK_CONFIGS   := default minimal
-default_TRK   := +define+NYL_ASAP7_MACROS $(wildcard $(ROOT)/dv/macros/*.sv)
+default_TRK   := +define+NYL_ASAP7_MACROS $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/macros/*.sv))
 minimal_TRK   :=
 
 # The runner looks for a binary named Vnyl_tb in each configuration folder
@@ -44,11 +44,13 @@ TRK_SIM_SOURCES := $(wildcard $(ROOT)/rtl/nyl_trk*.sv $(ROOT)/rtl/nyl_trk*.f \
 
 trk-build: $(foreach config,$(TRK_CONFIGS),$(TRK_SIM_DIR)/$(config)/Vnyl_tb)
 
+# Sources are named relative to ROOT, so the C++ of a mutant's copy differs
+# from that of the unchanged copy only where the fault does
 $(TRK_SIM_DIR)/%/Vnyl_tb: $(TRK_SIM_SOURCES)
 	mkdir -p $(TRK_SIM_DIR)/$*
-	verilator $(TRK_SIM_FLAGS) $($*_TRK) -Mdir $(TRK_SIM_DIR)/$* -o Vnyl_tb \
-	  $(ROOT)/dv/trk/tb/nyl_trk_tb.vlt -F $(ROOT)/rtl/nyl_trk.f \
-	  -F $(ROOT)/rtl/nyl_trk_checkers.f -F $(ROOT)/dv/trk/tb/nyl_trk_tb.f \
+	cd $(ROOT) && verilator $(TRK_SIM_FLAGS) $($*_TRK) -Mdir $(TRK_SIM_DIR)/$* -o Vnyl_tb \
+	  dv/trk/tb/nyl_trk_tb.vlt -F rtl/nyl_trk.f -F rtl/nyl_trk_checkers.f \
+	  -F dv/trk/tb/nyl_trk_tb.f \
 	  > $(TRK_SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(TRK_SIM_DIR)/$*/build.log; exit 1; }
 
 # -----------------------------------------------------------------------------
