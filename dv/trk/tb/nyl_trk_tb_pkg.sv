@@ -145,6 +145,7 @@ package nyl_trk_tb_pkg;
   `include "nyl_trk_tb_tests_sweep.svh"
   `include "nyl_trk_tb_tests_timing.svh"
   `include "nyl_trk_tb_tests_meet.svh"
+  `include "nyl_trk_tb_tests_mutant.svh"
   `include "nyl_trk_tb_run.svh"
 
 endpackage

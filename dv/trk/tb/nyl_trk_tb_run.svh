@@ -25,6 +25,8 @@ task automatic run_test(nyl_trk_env env);
     "gain_sweep":    test_gain_sweep(env);
     "meet_sweep":    test_meet_sweep(env);
     "abort_traffic": test_abort_traffic(env);
+    "extreme_pages": test_extreme_pages(env);
+    "ctx_status":    test_ctx_status(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;
