@@ -19,7 +19,7 @@ Unit              Owns                                            Talks to
 ================  ==============================================  =========================================
 ``nyl_trk_regs``  APB registers, job queue (8), completion        APB, ``nyl_trk_hist`` (offer, abort,
                   queue (8), abort, interrupt, context command    unknown frames), ``nyl_trk_est``
-                  registers                                       (reserve, record, abort),
+                  registers, with ``nyl_trk_queue``               (reserve, record, abort),
                                                                   ``nyl_trk_ctx`` (context commands)
 ``nyl_trk_hist``  Frame matching, plane registers, per-level      ``s_axis``, ``nyl_trk_regs``,
                   counts, the waiting page                        ``nyl_trk_est`` (page)
@@ -30,12 +30,22 @@ Unit              Owns                                            Talks to
                   held APB writes, lookup pipeline
 ================  ==============================================  =========================================
 
-The job queue of ``nyl_trk_regs`` holds every outstanding job, from its
-submit to the push of its completion record, with three pointers: the next
-free entry, the offered job and the oldest job. A job leaves the queue when
-its record is pushed, so the queue also gives the outstanding tags for the
-``SUBMIT_TAG`` check. ``nyl_trk_est`` takes job fields only from the page that
-``nyl_trk_hist`` hands it.
+``nyl_trk_regs`` decodes APB, runs its phases, and holds the abort, the
+error status, the interrupt, the context command registers and the read data.
+It holds ``nyl_trk_queue`` (instance ``u_queue``), which owns the staged job
+fields, the submit checks, the job queue and the completion queue, and drives
+the offer to ``nyl_trk_hist`` and the room to ``nyl_trk_est``. Each module has
+its own bound checker.
+
+The job queue holds every outstanding job, from its submit to the push of
+its completion record, with three pointers: the next free entry, the offered
+job and the oldest job. A job leaves the queue when its record is pushed, so
+the queue also gives the outstanding tags for the ``SUBMIT_TAG`` check. The
+offer is read from the offered entry through a multiplexer and has no
+register of its own, because a submit never writes an entry while it is
+offered.
+``nyl_trk_est`` takes job fields only from the page that ``nyl_trk_hist``
+hands it.
 
 The context valid flags sit in ``nyl_trk_ctx`` beside the table rather than
 in the register unit, because the lookup and the estimator read a flag in the
@@ -68,7 +78,8 @@ Signal                    Width   Driver             Meaning
 ``regs_hist_offer``        struct ``nyl_trk_regs``   ``nyl_trk_offer_t``: job fields and aborted flag
 ``hist_regs_offer_take``   1      ``nyl_trk_hist``   The offered job is taken in this cycle
 ``hist_regs_unknown``      1      ``nyl_trk_hist``   A frame with another tag starts being discarded
-``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3)
+``regs_units_abort``       1      ``nyl_trk_regs``   The abort cycle (interface specification, section 6.3),
+                                                     gated by ``psel`` and ``penable``
 ========================  ======  =================  ==================================================
 
 ``hist_regs_offer_take`` may be combinational from ``s_axis`` and is high
@@ -80,8 +91,11 @@ progress. An abort in the cycle of a take applies to the job taken, so
 that has not been taken aborted in the abort cycle.
 
 An ``ABORT`` write with all four strobes set is never refused, so
-``nyl_trk_regs`` decodes it in the setup phase and ``regs_units_abort`` rises
-from a flop in the first access cycle, the abort cycle.
+``nyl_trk_regs`` decodes it in the setup phase into a flop, and
+``regs_units_abort`` is that flop gated by ``psel`` and ``penable`` in the
+first access cycle, the abort cycle. The gate keeps a setup phase that is
+dropped before its access phase from aborting, and it makes
+``regs_units_abort`` combinational from those two ports.
 
 3.2 Page handoff
 ----------------
@@ -96,8 +110,12 @@ Signal                    Width   Driver             Meaning
 ``est_hist_page_ready``    1      ``nyl_trk_est``    The estimator takes the page when valid
 ========================  ======  =================  ==================================================
 
-``nyl_trk_hist`` sets the aborted flag of the waiting page in the abort cycle.
-A page taken in the abort cycle is aborted by ``nyl_trk_est``.
+``hist_est_page`` is formed from the count registers and an ended entry of
+``nyl_trk_hist`` (section 4), not from a register of its own.
+``est_hist_page_ready`` must stay high until a page is taken, because
+``nyl_trk_hist`` takes a new frame on it while a page waits. ``nyl_trk_hist``
+sets the aborted flag of the waiting page in the abort cycle. A page taken in
+the abort cycle is aborted by ``nyl_trk_est``.
 
 3.3 Completion
 --------------
@@ -163,12 +181,13 @@ the read port first.
 ``nyl_trk_hist`` counts each plane in the cycle its beat is taken and keeps
 no copy of a whole column. The decoded beat and planes 0 and 1 of the
 current column are held in three 256-bit registers, each loaded on its own
-beat, and a fourth register takes the input data in every cycle. Four
-256-lane popcounts work as two pairs. For a level j, one popcount of a pair
-counts the cells decoded 0 that read below the level (e10[j]) and the other
-the cells decoded 1 that read at or above it (e01[j]), both from one mask of
-the cells that read below the level. The levels are counted in the cycles
-given in the table below.
+beat. With the plane 2 beat, the plane 1 register is loaded with plane 1 and
+not plane 2, which is all that the cycle after plane 2 reads of the two
+planes. Four 256-lane popcounts work as two pairs. For a level j, one
+popcount of a pair counts the cells decoded 0 that read below the level
+(e10[j]) and the other the cells decoded 1 that read at or above it
+(e01[j]), both from one mask of the cells that read below the level. The
+levels are counted in the cycles given in the table below.
 
 =====================  =====================  =====================
 Cycle                  Pair A                 Pair B
@@ -185,14 +204,62 @@ therefore taken per cycle for every plane count. Levels that a job does not
 use are never issued, and n0 is added as 256 minus the n1 count of each
 column.
 
-A popcount sums groups of 16 lanes in its first stage and the 16 groups in
-its second, and its result is added in the next cycle. Every count has a
-16-bit register, and each popcount has one adder shared by the counts of its
-four cycles. A job's page is closed 3 cycles after the end of the job, when
-its last count has landed. Because ``s_axis_tready`` is low for two cycles
-after each job, the next job's first count is issued at least 4 cycles after
-the end and lands after the close.
+A popcount sums groups of 64 lanes into registers, and its four group sums
+are added to the count in the next cycle. Every count has a 16-bit register,
+and each popcount has one adder shared by the counts of its four cycles. A
+job's page is complete 2 cycles after the end of the job, when its last
+count has landed.
+
+The page has no register of its own. It is formed from the count registers
+and the job's ended entry, and the counts stay in place until the estimator
+takes the page. Each of the two ended entries takes the job fields when the
+job is taken and its flags when the job ends, and the counting logic keeps
+only the job's plane and column counts. A frame is taken when no page is
+held, or when one page is held and the estimator is ready and takes no page
+in that cycle. The estimator keeps its ready high until it takes a page, so
+the held page is taken in the cycle it completes or earlier. The next job's
+first count is issued with its plane 0 beat, at least 2 cycles after the end
+of the held job, and lands after that take. An aborted job taken without a
+frame has no counts and needs only a free entry.
 
 The counts of a page cover every plane taken, including those of an
 incomplete last column. Such a page ends INPUT_ERROR or ABORTED, and its
 completion record carries no counts.
+
+5. Synthesis
+============
+
+``make synth-trk`` synthesizes the whole engine, flattened, at 2,604 ps for
+ASAP7. On commit ``de62266`` it counts 36,748 cells, under the 40,000 that a
+whole layout may take, with a worst setup slack of +703.0 ps at WC and
++1,291.2 ps at BC before placement. The worst WC path runs from
+``s_axis_tdata`` through the lane masks to a group sum register of a
+popcount.
+
+The cells and flops of each unit are given in the table below. They come
+from the same flow with the hierarchy kept (``SYNTH_HIERARCHICAL=1``), on
+commit ``471a5f6`` and on commit ``de62266``. Logic is not optimized across
+kept modules, so the totals are above the flattened count. ``nyl_trk_regs``
+did not change, and its two figures show the spread of the mapping between
+runs.
+
+=====================================  ========  ========  ========  ========
+Unit                                   Cells     Flops     Cells     Flops
+                                       471a5f6   471a5f6   de62266   de62266
+=====================================  ========  ========  ========  ========
+``nyl_trk_regs``                         9,707     1,787     9,391     1,787
+``nyl_trk_hist`` without its counts      2,639       652     1,061       219
+``nyl_trk_hist_count``                  14,578     1,643    13,290     1,140
+``nyl_trk_est`` without its parts        3,116       486     3,116       486
+``nyl_trk_est_side``                     3,647       291     3,633       291
+``nyl_trk_est_fit``                      7,407       354     7,481       354
+``nyl_trk_ctx`` without its table        2,266       420     2,266       420
+Context table wrapper (2 macros)           377         1       377         1
+Top level and reset synchronizer             5         2         5         2
+Total                                   43,742     5,636    40,620     4,700
+=====================================  ========  ========  ========  ========
+
+Each of the four popcounts of ``nyl_trk_hist_count``, synthesized alone with
+Yosys and ABC against the same libraries, takes 1,023 cells with 28 flops,
+against 1,227 cells with 89 flops with two register stages and groups of 16
+lanes.
