@@ -28,6 +28,8 @@ task automatic run_test(nyl_trk_env env);
     "apb_abandon":   test_apb_abandon(env);
     "extreme_pages": test_extreme_pages(env);
     "ctx_status":    test_ctx_status(env);
+    "extreme_levels": test_extreme_levels(env);
+    "abort_queued":  test_abort_queued(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;

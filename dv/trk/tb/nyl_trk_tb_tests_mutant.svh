@@ -130,3 +130,111 @@ task automatic test_ctx_status(nyl_trk_env env);
                  env.count(36)));
   if (busy_seen == 0) fail("no CTX_STATUS read came while a read command was in progress");
 endtask
+
+// =============================================================================
+// Contexts and levels at the ends of their ranges
+// =============================================================================
+
+// Context fields over their whole ranges, lower limits above upper ones
+// included, and level offsets spread up to the ends of the 8-bit range, so
+// that estimates, steps, limits, page counts and lookups saturate
+task automatic test_extreme_levels(nyl_trk_env env);
+  lookups_on(50, 0, 7);
+  for (int round = 0; round < env.count(96); round++) begin
+    nyl_trk_ctx_t word;
+    nyl_trk_job_t job;
+    nyl_trk_tb_job item;
+    nyl_trk_beat_t beats[$];
+    int ctx;
+    int spacing;
+    int below;
+    int above;
+    real spread;
+
+    ctx = round % 8;
+    if (round < 8 || $urandom_range(2) == 0) begin
+      word = TrkCtxWordW'({$urandom, $urandom});
+      if ($urandom_range(3) == 0) word.pages = 14'h3FFE + 14'($urandom_range(1));
+      if ($urandom_range(3) == 0) word.sigma = 10'h3FF - 10'($urandom_range(15));
+      if ($urandom_range(3) == 0) begin
+        word.lower = -8'sd128;
+        word.upper = 8'sd127;
+      end
+      env.ctx_write(ctx, word);
+    end
+
+    job = env.random_job(ctx, 1 + round % 3, $urandom_range(1, 16));
+    job.update = $urandom_range(7) != 0;
+    job.min_err = ($urandom_range(3) == 0) ? 8'($urandom_range(1, 255)) : 8'($urandom_range(1, 8));
+    spacing = $urandom_range(1, 42);
+    below = 0;
+    above = 0;
+    for (int level = TrkHardLevel - 1; level >= 0; level--) begin
+      below -= $urandom_range(1, spacing);
+      job.soft_offset[level] = 8'(below);
+    end
+    for (int level = TrkHardLevel + 1; level < TrkLevels; level++) begin
+      above += $urandom_range(1, spacing);
+      job.soft_offset[level-1] = 8'(above);
+    end
+    case ($urandom_range(3))
+      0: job.read_offset = 8'sd127 - 8'($urandom_range(7));
+      1: job.read_offset = -8'sd128 + 8'($urandom_range(7));
+      default: job.read_offset = 8'($urandom);
+    endcase
+    spread = 1.0 + 19.0 * env.random.uniform();
+    env.draw_page(job, real'(int'(job.read_offset)) + env.random.uniform() * 120.0 - 60.0,
+                  spread, $pow(10.0, -3.0 + 2.0 * env.random.uniform()), beats);
+
+    env.submit(job, env.new_tag(), item);
+    if (item == null) fail("job with levels at the ends of their range refused");
+    else env.send(item, beats);
+    env.drain();
+  end
+endtask
+
+// =============================================================================
+// Abort with jobs queued behind the counted ones
+// =============================================================================
+
+// Up to 8 jobs are submitted and only the oldest few get their frames, so
+// the abort finds jobs not yet offered at every position of the job queue.
+// Each must end ABORTED without a frame, and the jobs submitted after the
+// abort must be matched to their frames as usual.
+task automatic test_abort_queued(nyl_trk_env env);
+  lookups_on(30, 0, 7);
+  init_contexts(env, 0, 7);
+  env.source.gap_percent = 0;
+  for (int round = 0; round < env.count(48); round++) begin
+    nyl_trk_tb_job items[$];
+    nyl_trk_beat_t pages[$][$];
+    int queued;
+    int sent;
+
+    queued = $urandom_range(1, TrkJobDepth);
+    sent = $urandom_range(0, queued - 1);
+    for (int index = 0; index < queued; index++) begin
+      nyl_trk_tb_job item;
+      nyl_trk_beat_t beats[$];
+      drifted_job(env, (round + index) % 8, $urandom_range(1, 3), $urandom_range(1, 8),
+                  env.random.uniform() * 6.0 - 3.0, 1'b1, item, beats);
+      if (item == null) fail("submit refused with room in the job queue");
+      items.push_back(item);
+      pages.push_back(beats);
+    end
+    for (int index = 0; index < sent; index++) begin
+      nyl_trk_beat_t beats[$];
+      beats = pages[index];
+      env.send(items[index], beats);
+    end
+    while (!env.source.idle()) @(posedge env.ctrl.clk);
+    env.wait_cycles($urandom_range(0, 60));
+    env.abort();
+    env.drain();
+    repeat ($urandom_range(1, 3))
+      env.random_traffic_job($urandom_range(0, 7), $urandom_range(1, 3), $urandom_range(1, 8));
+    env.drain();
+    for (int ctx = 0; ctx < 8; ctx++) env.check_context(ctx);
+  end
+  env.check_errors();
+endtask
