@@ -321,6 +321,9 @@ Context read time                  ``CTX_STATUS.busy`` is clear in a read set up
                                    an APB read command is in progress
 Frame after an aborted offer       Not tested: a frame whose first beat comes after the abort cycle
                                    while the aborted job is still offered
+Read result during a read          ``invalid`` and ``perr`` are cleared by a read command from its
+                                   access cycle, so a ``CTX_STATUS`` read that shows ``busy`` for a
+                                   read command shows both clear. A write command leaves them
 =================================  ==================================================================
 
 3.5 Running
@@ -394,6 +397,18 @@ Test                Checks                                                      
 ``apb_abandon``     A setup phase dropped before ``penable`` rises, for each register
                     write with a side effect, bad accesses and reads, with every
                     register unchanged after it and the queued job not aborted
+``extreme_pages``   Pages of all ones, all zeros and all but a few cells of one
+                    value at high error rates, with ``min_err`` set to one of the
+                    page's own counts in half of the jobs (section 6)
+``ctx_status``      ``CTX_STATUS`` read while a read command is in progress, with
+                    ``invalid`` and ``perr`` clear, and kept by a write command after
+                    a read that set them (section 6)
+``extreme_levels``  Context fields over their whole ranges and level offsets out to
+                    the ends of the 8-bit range, so that estimates, steps, limits,
+                    page counts and lookups saturate (section 6)
+``abort_queued``    Abort with up to 8 jobs outstanding, of which only the oldest
+                    have their frames, at every position of the job queue, then
+                    new jobs (section 6)
 ==================  ==================================================================  ======
 
 Every test also checks every lookup response, the APB timing and the
@@ -582,3 +597,181 @@ Cover point                   Event                                             
                               lands
 ``c_lookup_word``             Lookup response of the tracked context without error              5
 ============================  ================================================================  ====
+
+6. Mutants
+==========
+
+The engine's mutants are one-line faults in its units. Its 30 rows are kept
+in ``dv/mutants/mutants.tsv`` beside the decoder's and run by ``make
+mutants``, and ``make mutants-trk`` runs them alone. They are drawn, applied
+and judged as the decoder's are (Nylon-LDPC Verification, section 7), each on
+a copy of ``rtl/`` and never on the sources.
+
+6.1 Draw
+--------
+
+``dv/mutants/draw --block trk`` draws from every ``nyl_trk_`` source file
+except the packages, the generated table and the checkers. A file belongs to
+the unit named by the word after ``nyl_trk_``, so ``nyl_trk_est_side`` is part
+of the estimator, and ``nyl_trk_queue`` is part of the register unit, which
+holds it. Candidate lines, classes and operators are those of the decoder's
+draw, and the shuffle has its own seed, ``nylon-trk-mutants-1``. The 30 rows
+hold 15 control and 15 datapath lines and are split over the units in
+proportion to their candidate lines, with at least one row per unit. The
+shuffled lines are taken in order within both quotas, and a second pass in
+the same order fills any class quota that the unit quotas left open. Engine
+rows are numbered ``T01`` and up.
+
+The rows were drawn once, on the sources after the register unit was split
+and the input, estimator and context units were trimmed for area, and were
+committed before their first run. The candidate lines and the rows of each
+unit are given in the table below. ``nyl_trk_hist_pop`` and ``nyl_trk_top``
+have no candidate line.
+
+==========  =============================================  =========  ==========  ======
+Unit        Files                                          Control    Datapath    Rows
+==========  =============================================  =========  ==========  ======
+``regs``    ``nyl_trk_regs``, ``nyl_trk_queue``            48         11          6
+``hist``    ``nyl_trk_hist``, ``nyl_trk_hist_count``       39         16          5
+``est``     ``nyl_trk_est``, ``nyl_trk_est_side``,         98         80          15
+            ``nyl_trk_est_fit``, ``nyl_trk_est_div``,
+            ``nyl_trk_est_log``
+``ctx``     ``nyl_trk_ctx``                                29         5           4
+==========  =============================================  =========  ==========  ======
+
+6.2 Tests
+---------
+
+An engine row's test is ``trk <config> <test> <seed>``, one run of the engine
+testbench built as ``dv/trk/trk.mk`` builds it, from the copy. No engine unit
+has a build option, so every row runs on the ``minimal`` build, which has no
+macro models and builds faster. Each unit's rows get the test given in the
+table below when they are drawn. The test was chosen among those that run in
+a few seconds as the one that drives most of the unit's functions against
+the model.
+
+==========  ===========================  ===================================================
+Unit        Test                         Reason
+==========  ===========================  ===================================================
+``regs``    ``submit_refuse``, seed 5    Register decode and masks, every submit refusal,
+                                         bad accesses, sticky bits, both interrupts, and
+                                         the records of the jobs held in the queue
+``hist``    ``framing``, seed 26         Wrong tags, short and long frames, and the counts
+                                         of good pages of every plane count behind them
+``est``     ``random_jobs``, seed 22     320 pages of random size, plane count, drift,
+                                         spread, skew and context, with every record and
+                                         context word checked
+``ctx``     ``write_sweep``, seed 42     Held and waiting writes against the estimator,
+                                         parity faults, contexts never written, busy
+                                         refusals and lookups in every cycle
+==========  ===========================  ===================================================
+
+6.3 Running
+-----------
+
+``dv/mutants/run`` builds the engine's rows like the decoder's: the
+unchanged copy of the ``minimal`` build first, on every job slot, then each
+mutant from its own copy through the object cache, so that a mutant
+recompiles only the C++ files its fault changes. The unchanged copy runs
+every test that an engine row names and must pass them all. A row is killed
+when its run fails, by a model mismatch, an assertion of a bound checker or
+the testbench's cycle watchdog. A build error or a wall-clock time-out is no
+kill and fails the target, as does a survivor.
+
+6.4 Results
+-----------
+
+The results are given in the table below. All 30 rows are killed by their
+tests, none is waived and none is proved equivalent. In the first run, ``make
+mutants-trk`` with ``MUTANT_JOBS=4`` on the table as drawn (commit
+``7df7a51``), 27 rows were killed by their unit's test. The other three
+survived it. They are killed by the new tests of
+``dv/trk/tb/nyl_trk_tb_tests_mutant.svh``, which their rows now name, each
+mutant built once by the functions of ``dv/mutants/run`` and run on both
+seeds of its new test. The unchanged copy passed every test that a row
+names, in both runs.
+
+=====  ======================  ========  ============  ==================  ==================
+Id     File                    Class     Operator      Test                Result
+=====  ======================  ========  ============  ==================  ==================
+T01    ``nyl_trk_hist``        control   and-or        framing 26          killed
+T02    ``nyl_trk_ctx``         control   const-1       write_sweep 42      killed
+T03    ``nyl_trk_ctx``         control   and-or        write_sweep 42      killed
+T04    ``nyl_trk_est``         datapath  plus-minus    random_jobs 22      killed
+T05    ``nyl_trk_est``         control   and-or        abort_queued 51     killed, new test
+T06    ``nyl_trk_est_fit``     datapath  plus-minus    random_jobs 22      killed
+T07    ``nyl_trk_regs``        control   const-1       submit_refuse 5     killed
+T08    ``nyl_trk_est``         datapath  const-1       random_jobs 22      killed
+T09    ``nyl_trk_queue``       datapath  plus-minus    abort_queued 51     killed, new test
+T10    ``nyl_trk_queue``       control   plus-minus    submit_refuse 5     killed
+T11    ``nyl_trk_est_fit``     control   and-or        random_jobs 22      killed
+T12    ``nyl_trk_queue``       control   invert        submit_refuse 5     killed
+T13    ``nyl_trk_est``         datapath  plus-minus    random_jobs 22      killed
+T14    ``nyl_trk_est_fit``     control   invert        random_jobs 22      killed
+T15    ``nyl_trk_hist``        control   force-enable  framing 26          killed
+T16    ``nyl_trk_ctx``         control   and-or        write_sweep 42      killed
+T17    ``nyl_trk_hist_count``  control   and-or        framing 26          killed
+T18    ``nyl_trk_regs``        control   eq-ne         submit_refuse 5     killed
+T19    ``nyl_trk_ctx``         control   eq-ne         write_sweep 42      killed
+T20    ``nyl_trk_est_div``     control   invert        random_jobs 22      killed
+T21    ``nyl_trk_est_side``    datapath  and-or        random_jobs 22      killed
+T22    ``nyl_trk_hist_count``  datapath  swap-arms     framing 26          killed
+T23    ``nyl_trk_est_fit``     datapath  invert        random_jobs 22      killed
+T24    ``nyl_trk_est``         datapath  invert        random_jobs 22      killed
+T25    ``nyl_trk_regs``        datapath  const-1       ctx_status 50       killed, new test
+T26    ``nyl_trk_est``         datapath  const-1       random_jobs 22      killed
+T27    ``nyl_trk_est_fit``     datapath  const-1       random_jobs 22      killed
+T28    ``nyl_trk_est_fit``     datapath  const-1       random_jobs 22      killed
+T29    ``nyl_trk_est_fit``     datapath  plus-minus    random_jobs 22      killed
+T30    ``nyl_trk_hist``        datapath  eq-ne         framing 26          killed
+=====  ======================  ========  ============  ==================  ==================
+
+The three survivors and the checks added for them are the following.
+
+- ``T05`` makes the estimator's abort an AND of its two terms, and ``T09``
+  counts the jobs not yet offered wrongly, so that an abort leaves some of
+  them unmarked. Neither unit's test sends an abort. ``abort_queued``
+  submits up to 8 jobs, sends the frames of only the oldest few and aborts
+  once they are counted, so that the abort finds jobs counted, waiting for
+  the estimator and not yet offered, at every position of the job queue.
+  Every record must follow the abort rules, and the jobs submitted after it
+  must complete as usual. Under ``T05`` the estimator checker's
+  ``a_no_write_after_abort`` fails, and under ``T09`` jobs never complete.
+- ``T25`` sets ``CTX_STATUS.invalid`` while a read command is in progress.
+  The other tests read ``CTX_STATUS`` only once the command is done.
+  ``ctx_status`` reads it straight after every read command and expects
+  ``invalid`` and ``perr`` clear while ``busy`` is set (section 3.4), and
+  checks that a write command keeps the result of the last read.
+
+Two trial draws on the sources before the register unit was split, made to
+try the scripts and not kept in the table, left survivors in pages with one
+population empty and in estimates, steps and limits at the ends of their
+ranges. ``extreme_pages`` and ``extreme_levels`` were added for them.
+``extreme_pages`` sends pages of all ones, all zeros and all but a few cells
+of one value, with ``min_err`` set to one of the page's own counts in half
+of the jobs. ``extreme_levels`` writes context words over the whole range of
+every field, lower limits above upper ones and page counts at saturation
+included, and spreads the level offsets of its jobs to the ends of the 8-bit
+range. Both compare every record and context word with the model and pass.
+``extreme_pages`` does not catch the trial fault on the empty population,
+which leaves every record unchanged when worked through by hand (it was not
+proved equivalent), and ``extreme_levels`` was not run against the trial
+faults on saturation.
+
+6.5 Run time
+------------
+
+The engine's share of ``make mutants`` was measured with ``make mutants-trk
+MUTANT_JOBS=4`` from an empty object cache, on the table as drawn (commit
+``7df7a51``, before the three survivors were moved to their new tests), on
+the shared 8-core machine with a load average of about 20. It took 394 s of
+wall time and 805 s of CPU time. The unchanged copy took 125 s, and most
+mutants 11 s to 55 s, almost all of it in their build. Four mutants took
+115 s to 308 s, although their tests failed within a few hundred cycles,
+because their faults change the generated C++ of many files, which are then
+compiled again. The targets for the engine's share are 300 s of wall time
+with 8 jobs and 1,500 s of CPU time. The CPU time is within its target. The
+wall time with 8 jobs was not measured, because runs on this machine were
+limited to 4 jobs. It cannot be less than the unchanged copy's build plus
+the longest mutant build, 433 s on this machine under this load, so the
+300 s target is not shown to hold.

@@ -1645,8 +1645,11 @@ first, so it starts at once and sets the wall time.
 A mutant is a deliberate one-line fault in the RTL of a unit, used to show
 that the unit's tests notice a wrong design. Mutants are applied only to a
 copy of ``rtl/`` under ``build/mutants`` and never to the sources. The
-30 mutants are kept in ``dv/mutants/mutants.tsv``, which was committed before
-the first mutant run, and ``make mutants`` runs all of them in CI.
+decoder's 30 mutants are kept in ``dv/mutants/mutants.tsv``, which was
+committed before the first mutant run, and ``make mutants`` runs all of them
+in CI. The same table holds the 30 mutants of the tracking engine, whose
+draw, tests and results are given in the Tracking Engine Verification,
+section 6.
 
 7.1 Draw
 --------
@@ -1716,6 +1719,8 @@ A test is one of the following:
   (``make -C dv/unit/sched test``, four seeds).
 - ``unit sched_limit``, the directed scheduler test of section 6.4
   (``make -C dv/unit/sched_limit test``).
+- ``trk <config> <test> <seed>``, one run of the tracking engine's testbench,
+  for the engine's rows.
 
 The fastest test that exercises the line was chosen for every row before
 its first run. Two rows in ``nyl_cnu_read`` and ``nyl_cnu_write`` sit in
@@ -1762,7 +1767,7 @@ and must pass there. The target fails on any of the following:
 - an unchanged copy that fails its test,
 - an ``equivalent`` row whose eqy proof does not pass,
 - more than two waived rows, or other than 15 control and 15 datapath
-  mutants in the table.
+  mutants in the table, for either block.
 
 The results are written to ``build/mutants/results.tsv`` and the log of
 every run to ``build/mutants/<id>.log``.

@@ -59,8 +59,8 @@ Every feature above is built and tested at the top level, and full-size
 synthesis meets the 2,604 ps clock. The block is not yet released, because
 `make pnr` does not pass every unit (see the known issues), and the `ID`
 register keeps its pre-release value 0x4E594C01. The read-threshold tracking
-engine is built and tested at its own top level, with its model, proofs and
-synthesis, and its coverage, mutants and layout are still to be done.
+engine is built and tested at its own top level, with its model, proofs,
+synthesis and mutants, and its coverage and layout are still to be done.
 
 ## Documents
 
@@ -108,7 +108,7 @@ The commits after it change documents and one comment of the memory wrapper.
 | `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`) |
 | `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs, and the tracking engine's proofs (`make formal-trk`) |
 | `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions`, from the data of the last `make test` (running only what is missing or stale) |
-| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, 30 in the decoder and 30 in the tracking engine, each on a copy of the RTL against its test (`make mutants-trk` runs the engine's alone) |
 | `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
 | `make sim-run TEST=<name> SEED=<n> [CFG=<build>]` | One top-level test |
 | `make fer` | Soft-read frame error rates of the fixed-point model and a floating-point sum-product decoder, outside CI |
@@ -249,6 +249,8 @@ record and context word of `make test-trk`.
 | Record latency from the frame's TLAST beat, with room in the completion queue, `CPL_HEAD0` read every 4 cycles | at most 46 cycles | at most 100 | `make test-trk` (`latency`) |
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
+| Mutants killed (30 drawn over the engine's units) | 30 killed (3 of them by tests added for them), 0 waived, 0 equivalent | all but at most two waived | `make mutants` (`make mutants-trk` at commit `7df7a51`, then the three survivors against their new tests) |
+| Engine share of `make mutants` with 4 jobs, from an empty object cache (commit `7df7a51`) | 394 s of wall time, 805 s of CPU time | at most 300 s with 8 jobs, at most 1,500 s of CPU time | `make mutants-trk MUTANT_JOBS=4` |
 | Synthesis at 2,604 ps, worst setup slack WC and BC | +703.0 ps, +1,291.2 ps | at least 0 | `make synth-trk` |
 | Cells after synthesis | 36,748 | under 40,000 | `make synth-trk` |
 
@@ -278,7 +280,8 @@ fails, or a weakness found in review, with its reason.
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
 | Tracking engine not laid out | `make synth-trk` on commit `de62266` counts 36,748 cells, under the 40,000 that a whole layout may take, with worst setup slack of +703.0 ps at WC and +1,291.2 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register (a page now waits in the count registers), its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,262 more. The job queue's flops are unchanged. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
-| Tracking engine coverage and mutants not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches, and no mutants have been drawn on its units. |
+| Tracking engine coverage not done | The engine's tests run in `make test` with its checkers bound and their cover points printed per run, but its builds do not record coverage, so `make coverage` does not measure the engine's lines and branches. |
+| Engine mutant time with eight jobs not shown | The engine's 30 mutants took 394 s of wall time and 805 s of CPU time with 4 jobs on the shared machine (load average about 20). Runs were limited to 4 jobs, so the 300 s target with 8 jobs was not measured. The unchanged copy's build and the longest mutant build, whose fault changes the generated C++ of many files, took 433 s together there, so the target is not shown to hold. |
 | Tracking engine netlist runs only in Icarus | `make gls-trk` runs the synthesized netlist from unknown values in Icarus through reset, register reads and one hard-read job, which passes, but its Verilator run under the engine's testbench does not build, because the testbench reads internal signals and the table's fault hook, which a netlist does not have. `make gls-trk` therefore fails. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). |
