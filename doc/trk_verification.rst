@@ -687,8 +687,8 @@ mutants-trk`` with ``MUTANT_JOBS=4`` on the table as drawn (commit
 ``7df7a51``), 27 rows were killed by their unit's test. The other three
 survived it. They are killed by the new tests of
 ``dv/trk/tb/nyl_trk_tb_tests_mutant.svh``, which their rows now name, each
-mutant built once by the functions of ``dv/mutants/run`` and run on both
-seeds of its new test. The unchanged copy passed every test that a row
+mutant built once by the functions of ``dv/mutants/run`` and run on its new
+test (seeds 51 and 52 of ``abort_queued``, seed 50 of ``ctx_status``). The unchanged copy passed every test that a row
 names, in both runs.
 
 =====  ======================  ========  ============  ==================  ==================
