@@ -688,8 +688,12 @@ mutants-trk`` with ``MUTANT_JOBS=4`` on the table as drawn (commit
 survived it. They are killed by the new tests of
 ``dv/trk/tb/nyl_trk_tb_tests_mutant.svh``, which their rows now name, each
 mutant built once by the functions of ``dv/mutants/run`` and run on its new
-test (seeds 51 and 52 of ``abort_queued``, seed 50 of ``ctx_status``). The unchanged copy passed every test that a row
-names, in both runs.
+test (seeds 51 and 52 of ``abort_queued``, seed 50 of ``ctx_status``).
+A run of the whole table with the final tests, ``make mutants`` with
+``MUTANT_JOBS=4`` at commit ``a5f1337``, then killed all 30 engine rows, and
+29 decoder rows with ``M20`` waived, in 1,258 s of wall time and 4,250 s of
+CPU time. The unchanged copy passed every test that a row names, in every
+run.
 
 =====  ======================  ========  ============  ==================  ==================
 Id     File                    Class     Operator      Test                Result
@@ -774,4 +778,7 @@ with 8 jobs and 1,500 s of CPU time. The CPU time is within its target. The
 wall time with 8 jobs was not measured, because runs on this machine were
 limited to 4 jobs. It cannot be less than the unchanged copy's build plus
 the longest mutant build, 433 s on this machine under this load, so the
-300 s target is not shown to hold.
+300 s target is not shown to hold. In the run of the whole table at commit
+``a5f1337`` the engine's jobs took 1,008 s of job time together, 465 s of it
+the unchanged copy with its six tests, and no engine mutant took more than
+72 s.

@@ -249,7 +249,7 @@ record and context word of `make test-trk`.
 | Record latency from the frame's TLAST beat, with room in the completion queue, `CPL_HEAD0` read every 4 cycles | at most 46 cycles | at most 100 | `make test-trk` (`latency`) |
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
-| Mutants killed (30 drawn over the engine's units) | 30 killed (3 of them by tests added for them), 0 waived, 0 equivalent | all but at most two waived | `make mutants` (`make mutants-trk` at commit `7df7a51`, then the three survivors against their new tests) |
+| Mutants killed (30 drawn over the engine's units) | 30 killed (3 of them by tests added for them), 0 waived, 0 equivalent | all but at most two waived | `make mutants MUTANT_JOBS=4` at commit `a5f1337` (1,258 s of wall time and 4,250 s of CPU time for both blocks) |
 | Engine share of `make mutants` with 4 jobs, from an empty object cache (commit `7df7a51`) | 394 s of wall time, 805 s of CPU time | at most 300 s with 8 jobs, at most 1,500 s of CPU time | `make mutants-trk MUTANT_JOBS=4` |
 | Synthesis at 2,604 ps, worst setup slack WC and BC | +703.0 ps, +1,291.2 ps | at least 0 | `make synth-trk` |
 | Cells after synthesis | 36,748 | under 40,000 | `make synth-trk` |
