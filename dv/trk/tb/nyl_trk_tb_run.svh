@@ -56,6 +56,10 @@ task automatic run_test(nyl_trk_env env);
     "wdata_held":    test_wdata_held(env);
     "offset_limits": test_offset_limits(env);
     "abort_one_beat": test_abort_one_beat(env);
+    "extreme_pages": test_extreme_pages(env);
+    "ctx_status":    test_ctx_status(env);
+    "extreme_levels": test_extreme_levels(env);
+    "abort_queued":  test_abort_queued(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;

@@ -60,7 +60,8 @@ synthesis meets the 2,604 ps clock. The block is not yet released, because
 `make pnr` does not pass every unit (see the known issues), and the `ID`
 register keeps its pre-release value 0x4E594C01. The read-threshold tracking
 engine is built and tested at its own top level, with its model, proofs,
-coverage and synthesis, and its mutants and layout are still to be done.
+coverage, synthesis, mutants and gate-level runs, and its layout is still to
+be done.
 
 ## Documents
 
@@ -142,7 +143,7 @@ The make targets are listed in the table below.
 | `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`), also on builds that record coverage |
 | `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs, and the tracking engine's proofs (`make formal-trk`) |
 | `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions`, from the data of the last `make test` (running only what is missing or stale), reported for the decoder over `rtl/nyl.f` and for the tracking engine over `rtl/nyl_trk.f` (`make coverage-trk`) |
-| `make mutants` | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, 30 in the decoder and 30 in the tracking engine, each on a copy of the RTL against its test (`make mutants-trk` runs the engine's alone) |
 | `make test-long` | The longer top-level list `dv/tests/long.list` (more seeds and codewords), outside CI |
 | `make sim-run TEST=<name> SEED=<n> [CFG=<build>]` | One top-level test |
 | `make fer` | Soft-read frame error rates of the fixed-point model and a floating-point sum-product decoder, outside CI |
@@ -286,6 +287,8 @@ measurement's own pages through the engine (`measure_pages`).
 | Record latency from the frame's TLAST beat, with room in the completion queue, `CPL_HEAD0` read every 4 cycles | at most 46 cycles | at most 100 | `make test-trk` (`latency`) |
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
+| Mutants killed (30 drawn over the engine's units) | 30 killed (3 of them by tests added for them), 0 waived, 0 equivalent | all but at most two waived | `make mutants MUTANT_JOBS=4` at commit `a5f1337` (1,258 s of wall time and 4,250 s of CPU time for both blocks) |
+| Engine share of `make mutants` with 4 jobs, from an empty object cache (commit `7df7a51`) | 394 s of wall time, 805 s of CPU time | at most 300 s with 8 jobs, at most 1,500 s of CPU time | `make mutants-trk MUTANT_JOBS=4` |
 | Synthesis at 2,604 ps, worst setup slack WC and BC | +703.0 ps, +1,291.2 ps | at least 0 | `make synth-trk` |
 | Cells after synthesis | 36,746 | under 40,000 | `make synth-trk` |
 | Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 22 runs of `dv/trk/gls/gls.list` with port checks against the model | passes, 22 of 22 pass (2,613 records, 135,294 lookups, 320,016 cycles) | all pass | `make gls-trk` |
@@ -316,8 +319,8 @@ fails, or a weakness found in review, with its reason.
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
 | Tracking engine not laid out | `make synth-trk` on commit `de62266` counts 36,746 cells, under the 40,000 that a whole layout may take, with worst setup slack of +703.0 ps at WC and +1,291.2 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register (a page now waits in the count registers), its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,264 more. The job queue's flops are unchanged. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
-| Tracking engine mutants not done | No mutants have been drawn on the engine's units. |
 | Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes. Its Verilator runs take the 22 runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `reset` and `parity` cannot run on a netlist. Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay and were made on the sources before the engine's area changes in progress (`synth-trk` of commit `471a5f6`, 41,010 cells). |
+| Engine mutant time with eight jobs not shown | The engine's 30 mutants took 394 s of wall time and 805 s of CPU time with 4 jobs on the shared machine (load average about 20). Runs were limited to 4 jobs, so the 300 s target with 8 jobs was not measured. The unchanged copy's build and the longest mutant build, whose fault changes the generated C++ of many files, took 433 s together there, so the target is not shown to hold. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
