@@ -227,7 +227,7 @@ Unit                Stage reached                Setup, WC    Setup, BC    Hold,
 ``nyl_sched``       routed, check passed         +521.8 ps    +777.7 ps    +47.6 ps     +11.1 ps     0          0
 ``nyl_ingest``      routed, check passed         +257.2 ps    +676.3 ps    +28.6 ps     +15.8 ps     0          0
 ``nyl_banks``       routed, check passed         +603.9 ps    +1,326.7 ps  +89.9 ps     +1.6 ps      0          0
-``nyl_jobq``        killed in detailed routing   met          not timed    not timed    met          not known  not known
+``nyl_jobq``        routed, BC hold missed       +291.6 ps    +687.0 ps    +74.0 ps     -11.8 ps     0          0
 ``nyl_code_table``  routed, check passed         +706.3 ps    +1,285.8 ps  +81.2 ps     +19.8 ps     0          0
 ``nyl_cnu``         stopped in detailed routing  met          not timed    not timed    met          not known  not known
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
@@ -270,16 +270,29 @@ earlier attempts were stopped by the kernel for want of memory while other
 layouts and builds ran beside them, the second at 7.3 GB with 1,211
 violations at 80 % of the first pass.
 
-``nyl_jobq`` has no routed result after two attempts. Both passed clock
-tree synthesis and global routing with hold repaired (the second with 74
-buffers after the tree and 767 after global routing, every endpoint of the
-repair log being an output port) and with no setup violation. The first
-attempt was stopped at 60 % of its first detailed routing pass. The second
-ended that pass with 6,537 violations, after 52 minutes, and was stopped by
-the kernel for want of memory at 8.4 GB, 30 % into the second pass with
-4,940 violations, while other layouts and builds ran beside it. The count
-after the first pass is four times that of ``nyl_sched``, so the unit is
-likely to need a lower utilization than 45 % to route.
+``nyl_jobq`` routed in its third attempt, the only layout on the machine,
+on commit ``471a5f6`` with its ports timed against 180 ps. It has 27,351
+cells and 3,545.0 um2 after routing, in 7,870 s of flow time on four
+threads, and the router peaked at 8.9 GB. Global routing had no overflow on
+any layer (17 % of the routing resources used). The first detailed routing
+pass ended with 6,281 violations, 4,622 of them on M2 and 1,238 on M3, most
+of them end-of-line keep-out, short and spacing violations between cell
+pins. The report of the next pass (729 violations) shows where they sit:
+spread over the core, densest in its middle and right part, with only 62
+within 5 um of the die edge, so the ports were not their cause and the RTL
+was left unchanged. The later passes left 398, 24, 1, 1 and then no
+violation. Both earlier attempts had been stopped by the kernel for want of
+memory while other runs shared the machine, the second after a first pass
+that had ended with 6,537 violations.
+
+The run missed hold at BC by 11.8 ps on paths from a flop straight to an
+output port (``jobq_code_hdr``, ``jobq_abort``, ``pready``, ``prdata``,
+``irq``), because its tree reaches the flops from about 110 ps to 120 ps at
+BC, 60 ps earlier than the 180 ps that the ports were timed against. Timed
+again with 120 ps, the same routed design holds with +14.0 ps at WC and
++37.2 ps at BC, with its setup slack unchanged, so the constraint file now
+takes 120 ps for the unit. ``make pnr-nyl_jobq`` with that figure was
+started on commit ``a7933fd`` and had not ended when this was written.
 
 ``nyl_code_table`` has 5,147 cells, 441.7 um2 of cells and 26
 ``fakeregfile_128x64`` macros (7,303.3 um2) after routing, in 3,455 s of flow

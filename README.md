@@ -301,7 +301,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Six of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and, in its third attempt, the only layout on the machine, `nyl_banks`. Two have no routed result after two attempts each. `nyl_jobq` passed clock tree synthesis and global routing with hold repaired both times, and its second attempt ended the first detailed routing pass with 6,537 violations and was stopped by the kernel for want of memory at 8.4 GB in the second pass (4,940 violations at 30 %), while other runs shared the machine. Where its violations sit has not been found yet. `nyl_cnu` (Z = 16) stopped in hold repair in its first attempt, because its clock tree had 386 ps of skew at BC around the macros. Built without the macros as obstructions and with its ports timed against 260 ps, the second attempt repaired hold and passed global routing, ended its first detailed routing pass with 5,915 violations, and was stopped at 10.3 GB in the second pass to keep the machine's memory for the other runs. Neither was run again alone, because one layout at a time held the machine and `nyl_banks` took 146 minutes. The layouts ran on the sources before the last changes of the units (the reset registers of `nyl_ingest`, the poisoned layer visits of `nyl_cnu`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
+| Layout incomplete: `make pnr` fails | Six of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks`. `nyl_jobq` routed in its third attempt, the only layout on the machine, with no DRC violation, no unrouted net and setup met at both corners (+291.6 ps WC, +687.0 ps BC), but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps. Its violations after the first routing pass sat spread over the core, not at the die edge, and the later passes removed them. Timed again with 120 ps, the same layout holds at both corners (+14.0 ps WC, +37.2 ps BC), and the constraint file now takes that figure, but `make pnr-nyl_jobq` has not yet passed with it. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it was not run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
 | Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before seven changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write, the shared pin copy loop of the one-read one-write memory wrapper, the removal of that wrapper's unused shared write registers from its macro variant, the code table clearing after reset (a counter and a 2:1 multiplexer in front of the table's write port) and the copy A shift check of the scheduler (an 8-bit compare beside the column compare on the copy A error path). The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. The unused shared write registers were already dropped by synthesis, and without them the full-size check node unit keeps the same flops and cells in Yosys. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 22 cannot run on a netlist, because 15 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
