@@ -79,51 +79,51 @@ address pins of the Q FIFO (45 tiles) and the read pins of the sign memory
 (Nylon-LDPC Microarchitecture, section 2), and each code table tile takes its
 own registered write enable and mask.
 
-``make synth`` passes on the sources with the scheduler's column counts. Five
-later changes were not synthesized at full size: the poisoned layer visits
-of the check node unit, the reset job and token registers of ``nyl_ingest``,
-the payload check of the ``CODE_CFG`` write, the shared pin copy loop of
-the one-read one-write memory wrapper (proven equivalent on the Q FIFO and
-sign memory at full size with Yosys) and the removal of that wrapper's shared
-write enable, mask and row registers from its macro variant. Synthesis had
-already dropped those registers, because only the tile copies drive the
-macros. With Yosys the full-size check node unit keeps the same flops (every
-enable and address copy of the Q FIFO and the sign memory among them), the
-same cell counts and the same 129 tiles, and the macro variant is proven
-equivalent to the earlier one with the Q FIFO, sign memory, code table and
-posterior bank settings. Its results are given in the table
-below, with those of the last earlier full-size run, which was made before
-the code table write stage and the registered copies of the Q FIFO and sign
-memory pins.
+``make synth`` passes on commit ``471a5f6``, whose decoder sources are the
+final ones. Its results are given in the table below, with those of the
+previous full-size run on the sources with the scheduler's column counts,
+which came before the poisoned layer visits of the check node unit, the
+reset job and token registers of ``nyl_ingest``, the payload check of the
+``CODE_CFG`` write, the shared pin copy loop of the one-read one-write memory
+wrapper, the removal of that wrapper's shared write registers from its macro
+variant, the code table clearing after reset and the copy A shift check of
+the scheduler.
 
 =========================================  =============================  =============================
-Figure                                     Scheduler counts               Earlier run
+Figure                                     Final sources                  Scheduler counts
 =========================================  =============================  =============================
-Standard cells                             530,631                        512,244
+Standard cells                             526,802                        530,631
 Macros                                     315 ``fakeregfile_128x64``,    315 ``fakeregfile_128x64``,
                                            17 ``fakeram7_64x256``         17 ``fakeram7_64x256``
-Area, cells                                64,171.1 um2                   61,719.6 um2
+Area, cells                                63,737.9 um2                   64,171.1 um2
 Area, macros                               114,935.9 um2                  114,935.9 um2
-Area, total                                179,107.0 um2                  176,655.5 um2
-Worst setup slack, WC                      +841.4 ps                      -22,906.9 ps
-Worst setup slack, BC                      +1,353.6 ps                    -34,708.5 ps
+Area, total                                178,673.9 um2                  179,107.0 um2
+Worst setup slack, WC                      +862.6 ps                      +841.4 ps
+Worst setup slack, BC                      +1,366.6 ps                    +1,353.6 ps
 Worst hold slack, WC (not judged)          +43.5 ps                       +43.5 ps
 Worst hold slack, BC (not judged)          -1.9 ps                        -1.9 ps
 Ports without a minimum or maximum delay   none (322 in, 303 out)         none (322 in, 303 out)
-Flow time                                  3,441 s                        2,244 s
-Wall time of ``make synth``                62 min                         not recorded
+Flow time                                  10,642 s                       3,441 s
+Wall time of ``make synth``                182 min                        62 min
+Peak memory                                2.97 GB                        not recorded
 =========================================  =============================  =============================
 
-A run between these two, before the scheduler's column counts, had 521,937
-cells and +896.1 ps of setup slack at WC, with a peak memory of 3.07 GiB.
-The flow time is that of a machine loaded about three times over. The worst
-setup path runs from the ``pwdata`` port to a slot descriptor of the job
-queue. The worst path inside
-the block runs from ``u_core.u_cnu.op_s2`` to the address pins of the
-magnitude memory (+903.1 ps), and every other path that starts at a flop
-has at least +993.6 ps.
+The final run shared the machine with a layout, simulation builds and
+synthesis runs, at a lower scheduling priority than the layout, so its flow
+and wall times are far above those of a run alone. Its worst setup path runs
+from the ``paddr`` port to a slot descriptor of the job queue.
 
-The earlier run failed on paths from the code table write address
+A run before the scheduler's column counts had 521,937 cells and +896.1 ps
+of setup slack at WC, with a peak memory of 3.07 GiB. The flow time of the
+run with the column counts is that of a machine loaded about three times
+over. Its worst setup path ran from the ``pwdata`` port to a slot descriptor
+of the job queue, and its worst path inside the block from ``u_core.u_cnu.op_s2`` to the address pins of the
+magnitude memory (+903.1 ps), and every other path that started at a flop
+had at least +993.6 ps.
+
+A run before the code table write stage and the registered copies of the Q
+FIFO and sign memory pins (512,244 cells) failed, with -22,906.9 ps at WC
+and -34,708.5 ps at BC, on paths from the code table write address
 (``u_jobq.jobq_ct_wr_addr[0]``) to the write masks of both code table
 copies. The address bit selects which of the two entries of a packed row is
 written, so one flop drove 444 pins (2.2 pF) and one inverter drove 442

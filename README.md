@@ -196,11 +196,11 @@ cells that one run may take. `doc/implementation.rst` gives the details.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Full-size synthesis (default build): cells, area | 530,631 cells, 179,107.0 um2 (64,171.1 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 3,441 s of flow time, 62 min of wall time | | `make synth` |
-| Worst setup slack at the slow and fast corners, full size, on the sources before the five changes listed under known issues | +841.4 ps WC (`pwdata` to a job queue slot descriptor), +1,353.6 ps BC; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
+| Full-size synthesis (default build) on `471a5f6`: cells, area | 526,802 cells, 178,673.9 um2 (63,737.9 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 10,642 s of flow time and 182 min of wall time on a shared machine, 2.97 GB peak | | `make synth` |
+| Worst setup slack at the slow and fast corners, full size, on `471a5f6` | +862.6 ps WC (`paddr` to a job queue slot descriptor), +1,366.6 ps BC; +841.4 ps WC before the last seven changes of the decoder; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
 | `nyl_code_table` alone at full size, ports budgeted as for units: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
 | Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
-| Worst setup slack at the slow corner inside the block, full size | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
+| Worst setup slack at the slow corner inside the block, full size, run with the column counts | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
 | Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to Q FIFO macro write data), reported but not judged before the clock tree | none after synthesis, at least 0 after routing | `make synth` |
 | Layout of `nyl_term` (Z = 32): cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 1,511 cells, 194.3 um2, +1,262.8, +1,533.6, +35.3, +37.2 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
 | Layout of `nyl_out` (Z = 32), same figures | 3,048 cells, 413.9 um2, +692.6, +879.9, +22.6, +5.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
@@ -302,7 +302,6 @@ fails, or a weakness found in review, with its reason.
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete: `make pnr` fails | Six of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks`. `nyl_jobq` routed in its third attempt, the only layout on the machine, with no DRC violation, no unrouted net and setup met at both corners (+291.6 ps WC, +687.0 ps BC), but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps. Its violations after the first routing pass sat spread over the core, not at the die edge, and the later passes removed them. Timed again with 120 ps, the same layout holds at both corners (+14.0 ps WC, +37.2 ps BC), and the constraint file now takes that figure, but `make pnr-nyl_jobq` has not yet passed with it. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it was not run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
-| Full-size synthesis not repeated on the final sources | The last full-size `make synth` (+841.4 ps WC) ran on the sources before seven changes: the poisoned layer visits of the check node unit, the reset job and token registers of `nyl_ingest`, the payload check of the `CODE_CFG` write, the shared pin copy loop of the one-read one-write memory wrapper, the removal of that wrapper's unused shared write registers from its macro variant, the code table clearing after reset (a counter and a 2:1 multiplexer in front of the table's write port) and the copy A shift check of the scheduler (an 8-bit compare beside the column compare on the copy A error path). The poison flag adds one OR gate after each read-pass parity check, beside the one that already feeds the parity report, and is otherwise carried from flop to flop, and the bank and sign write enables keep their four terms. The reset registers add no logic to a path, and the payload check only adds a constant to `rows` in the existing compare with `cols`. The pin copy loop was checked with Yosys to keep every copy flop of the Q FIFO and the sign memory at full size, and proven equivalent to the earlier wrapper on both. The unused shared write registers were already dropped by synthesis, and without them the full-size check node unit keeps the same flops and cells in Yosys. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 22 cannot run on a netlist, because 15 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
