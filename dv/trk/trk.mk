@@ -24,8 +24,12 @@ default_TRK   := +define+NYL_ASAP7_MACROS $(patsubst $(ROOT)/%,%,$(wildcard $(RO
 minimal_TRK   :=
 
 # The runner looks for a binary named Vnyl_tb in each configuration folder
-TRK_SIM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_trk_tb \
-                 -CFLAGS -O2
+TRK_SIM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_trk_tb
+
+# C++ optimization. A build whose runs are a few seconds long, such as a
+# mutant's, compiles faster at -O0: the minimal build takes about 80 s of CPU
+# time instead of 450 s, and its runs take about seven times longer.
+TRK_OPT       := -CFLAGS -O2
 
 # The test builds carry line, branch and cover points beside the assertions,
 # so one pass of the list gives the results of make test-trk and the data of
@@ -53,7 +57,7 @@ trk-build: $(foreach config,$(TRK_CONFIGS),$(TRK_SIM_DIR)/$(config)/Vnyl_tb)
 # from that of the unchanged copy only where the fault does
 $(TRK_SIM_DIR)/%/Vnyl_tb: $(TRK_SIM_SOURCES)
 	mkdir -p $(TRK_SIM_DIR)/$*
-	cd $(ROOT) && verilator $(TRK_SIM_FLAGS) $($*_TRK) $(TRK_COVER) -Mdir $(TRK_SIM_DIR)/$* -o Vnyl_tb \
+	cd $(ROOT) && verilator $(TRK_SIM_FLAGS) $(TRK_OPT) $($*_TRK) $(TRK_COVER) -Mdir $(TRK_SIM_DIR)/$* -o Vnyl_tb \
 	  dv/trk/tb/nyl_trk_tb.vlt -F rtl/nyl_trk.f -F rtl/nyl_trk_checkers.f \
 	  -F dv/trk/tb/nyl_trk_tb.f \
 	  > $(TRK_SIM_DIR)/$*/build.log 2>&1 || { tail -n 40 $(TRK_SIM_DIR)/$*/build.log; exit 1; }
