@@ -975,20 +975,13 @@ faults on saturation.
 6.5 Run time
 ------------
 
-The engine's share of ``make mutants`` was measured with ``make mutants-trk
-MUTANT_JOBS=4`` from an empty object cache, on the table as drawn (commit
-``7df7a51``, before the three survivors were moved to their new tests), on
-the shared 8-core machine with a load average of about 20. It took 394 s of
-wall time and 805 s of CPU time. The unchanged copy took 125 s, and most
-mutants 11 s to 55 s, almost all of it in their build. Four mutants took
-115 s to 308 s, although their tests failed within a few hundred cycles,
-because their faults change the generated C++ of many files, which are then
-compiled again. The targets for the engine's share are 300 s of wall time
-with 8 jobs and 1,500 s of CPU time. The CPU time is within its target. The
-wall time with 8 jobs was not measured, because runs on this machine were
-limited to 4 jobs. It cannot be less than the unchanged copy's build plus
-the longest mutant build, 433 s on this machine under this load, so the
-300 s target is not shown to hold. In the run of the whole table at commit
-``a5f1337`` the engine's jobs took 1,008 s of job time together, 465 s of it
-the unchanged copy with its six tests, and no engine mutant took more than
-72 s.
+The engine's mutant builds compile their C++ without optimization
+(``TRK_OPT``), because each rebuilds the minimal testbench and its tests
+run for a few seconds. Built at ``-O2``, the minimal testbench takes about
+450 s of CPU time and a fault that changes the generated C++ of many files
+costs nearly as much again, while at ``-O0`` the build takes about 80 s and
+the tests run about seven times longer. ``make mutants-trk MUTANT_JOBS=8``
+on commit ``4f249ce`` from an empty object cache, beside a layout on six
+threads, took 402 s of wall time and 873 s of CPU time, with every mutant
+killed. The unchanged copy with its six tests took 241 s, and the longest
+mutant (T03, whose fault changes many generated files) 365 s.
