@@ -233,7 +233,12 @@ completion record carries no counts.
 ASAP7. On commit ``de62266`` its summary counts 36,746 cells (36,748 in the
 Yosys statistics that its cell check reads), under the 40,000 that a whole
 layout may take, with a worst setup slack of +703.0 ps at WC and +1,291.2 ps
-at BC before placement. The sources before the changes counted 41,010 cells. The worst WC path runs from
+at BC before placement. The sources before the changes counted 41,010 cells.
+With the register unit split and its queue trimmed as well (commit
+``92f77fd``), the check reads 37,281 cells, with +693.5 ps at WC and
++1,289.1 ps at BC. The trim removes 98 flops but adds cells in the flattened
+run, because the offer is now read from its queue entry through a
+multiplexer. The worst WC path runs from
 ``s_axis_tdata`` through the lane masks to a group sum register of a
 popcount.
 
