@@ -300,6 +300,7 @@ module nyl_trk_tb;
   end
 `endif
 
+`ifndef NYL_NETLIST
   // The flop array starts with one random value in every word under this
   // simulator, so each stored bit is flipped at random before reset ends, to
   // give the table the mixed contents of an unwritten memory in both builds
@@ -315,6 +316,7 @@ module nyl_trk_tb;
       end
     end
   end
+`endif
 
   // ===========================================================================
   // Watchdog
