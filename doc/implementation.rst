@@ -227,7 +227,7 @@ Unit                Stage reached                Setup, WC    Setup, BC    Hold,
 ``nyl_sched``       routed, check passed         +521.8 ps    +777.7 ps    +47.6 ps     +11.1 ps     0          0
 ``nyl_ingest``      routed, check passed         +257.2 ps    +676.3 ps    +28.6 ps     +15.8 ps     0          0
 ``nyl_banks``       routed, check passed         +603.9 ps    +1,326.7 ps  +89.9 ps     +1.6 ps      0          0
-``nyl_jobq``        routed, BC hold missed       +291.6 ps    +687.0 ps    +74.0 ps     -11.8 ps     0          0
+``nyl_jobq``        routed, check passed         +272.5 ps    +673.6 ps    +61.3 ps     +30.4 ps     0          0
 ``nyl_code_table``  routed, check passed         +706.3 ps    +1,285.8 ps  +81.2 ps     +19.8 ps     0          0
 ``nyl_cnu``         stopped in detailed routing  met          not timed    not timed    met          not known  not known
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
@@ -291,8 +291,15 @@ output port (``jobq_code_hdr``, ``jobq_abort``, ``pready``, ``prdata``,
 BC, 60 ps earlier than the 180 ps that the ports were timed against. Timed
 again with 120 ps, the same routed design holds with +14.0 ps at WC and
 +37.2 ps at BC, with its setup slack unchanged, so the constraint file now
-takes 120 ps for the unit. ``make pnr-nyl_jobq`` with that figure was
-started on commit ``a7933fd`` and had not ended when this was written.
+takes 120 ps for the unit. ``make pnr-nyl_jobq`` with that figure, on commit
+``a7933fd`` (the fourth attempt, again the only layout on the machine, on
+six threads), passed: 27,060 cells and 3,523.7 um2 after routing, in
+4,524 s of flow time, with the router at 9.2 GB at its peak. Its first
+detailed routing pass ended with 6,152 violations and the later passes left
+599, 404, 22 and none. The table gives its slacks. The worst setup path
+runs from the ``ingest_jobq_lookup_tag`` port to ``jobq_ingest_tag_fenced``,
+and the worst hold path at BC from the ``pslverr`` flop to its port. The
+tree reaches the flops from 104.1 ps to 203.9 ps at WC.
 
 ``nyl_code_table`` has 5,147 cells, 441.7 um2 of cells and 26
 ``fakeregfile_128x64`` macros (7,303.3 um2) after routing, in 3,455 s of flow
