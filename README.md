@@ -303,7 +303,7 @@ measurement's own pages through the engine (`measure_pages`).
 | Engine share of `make mutants` with 8 jobs, from an empty object cache, beside a layout (commit `4f249ce`) | 402 s of wall time, 873 s of CPU time, 30 of 30 killed | | `make mutants-trk MUTANT_JOBS=8` |
 | Synthesis at 2,604 ps, worst setup slack WC and BC (commit `92f77fd`) | +693.5 ps, +1,289.1 ps | at least 0 | `make synth-trk` |
 | Cells after synthesis (commit `92f77fd`) | 37,281 | under 40,000 | `make synth-trk` |
-| Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 22 runs of `dv/trk/gls/gls.list` with port checks against the model | passes, 22 of 22 pass (2,613 records, 135,294 lookups, 320,016 cycles) | all pass | `make gls-trk` |
+| Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 22 runs of `dv/trk/gls/gls.list` with port checks against the model | passes, 22 of 22 pass on the netlist of `75ab533` with the testbench of `69bf4ed` (2,613 records, 135,294 lookups, 320,016 cycles on an earlier netlist) | all pass | `make gls-trk` |
 
 ## Known issues
 
