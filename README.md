@@ -333,4 +333,4 @@ fails, or a weakness found in review, with its reason.
 | Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes. Its Verilator runs take the 22 runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `reset` and `parity` cannot run on a netlist. Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay and were made on the sources before the engine's area changes in progress (`synth-trk` of commit `471a5f6`, 41,010 cells). |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). |
-| APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
+| APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
