@@ -16,8 +16,11 @@ COV_MIN := 90
 
 # The CI list leaves one file per run as <config>_<test>_<seed>.dat beside its
 # log. Runs marked known are left out, because a failing run keeps no data.
-COV_RUNS  := $(shell sed 's/\#.*//' $(TOP_LIST) | awk 'NF >= 3 && !/known:/ {print $$1 "_" $$2 "_" $$3}')
-COV_KNOWN := $(shell sed 's/\#.*//' $(TOP_LIST) | awk 'NF >= 3 && /known:/ {print $$1 "_" $$2 "_" $$3}')
+list_runs  = $(shell sed 's/\#.*//' $(1) | awk 'NF >= 3 && !/known:/ {print $$1 "_" $$2 "_" $$3}')
+list_known = $(shell sed 's/\#.*//' $(1) | awk 'NF >= 3 && /known:/ {print $$1 "_" $$2 "_" $$3}')
+
+COV_RUNS  := $(call list_runs,$(TOP_LIST))
+COV_KNOWN := $(call list_known,$(TOP_LIST))
 COV_TOP   := $(foreach run,$(COV_RUNS),$(TEST_DIR)/$(run).dat)
 
 # Every file named in COV_DATA is merged. Another makefile adds its own files

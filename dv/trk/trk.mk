@@ -98,8 +98,8 @@ sim-run-trk: $(TRK_SIM_DIR)/$(TRK_CFG)/Vnyl_tb
 
 # One file per run, as for the decoder's list. make coverage merges them apart
 # from the decoder's data, because the two blocks share the memory wrappers.
-COV_TRK_RUNS  := $(shell sed 's/\#.*//' $(TRK_LIST) | awk 'NF >= 3 && !/known:/ {print $$1 "_" $$2 "_" $$3}')
-COV_TRK_KNOWN := $(shell sed 's/\#.*//' $(TRK_LIST) | awk 'NF >= 3 && /known:/ {print $$1 "_" $$2 "_" $$3}')
+COV_TRK_RUNS  := $(call list_runs,$(TRK_LIST))
+COV_TRK_KNOWN := $(call list_known,$(TRK_LIST))
 COV_TRK_DATA  := $(foreach run,$(COV_TRK_RUNS),$(TRK_TEST_DIR)/$(run).dat)
 
 $(COV_TRK_DATA): $(TRK_DONE)
