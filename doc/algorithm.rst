@@ -100,8 +100,8 @@ Write pass, for edges in order::
         Pnew = sat(Q + Rnew)
         P[b] = Pnew
         sign(l, j, i) = parity XOR sgn(Q(j)), applied(l, j, i) = 1
-        if early decision is on and check = 0 and |Pnew| >= threshold(iteration):
-            frozen(b) = 1
+        frozen(b) = 1 if early decision is on and check = 0
+                         and |Pnew| >= threshold(iteration), else 0
         flip(j) = (sgn(Pnew) != read_sign(j))
     else if check = 1:
         frozen(b) = 0                      (release, P[b] unchanged)
@@ -116,8 +116,10 @@ and the layer is visited. Every edge of the layer reads before any edge
 writes, and ``frozen(b)`` in the write pass is the frozen bit as the edge
 read it. Where the bits of a layer are distinct, the order of the edges
 within the layer does not change any result. A block row that repeats a
-column reaches some bits through several edges. The writes then follow table
-order and a bit keeps the last write (interface specification, section 4.6).
+column reaches some bits through several edges, and the writes then follow
+table order. A bit reached by several edges keeps the posterior and frozen
+bit of its last write, and counts as frozen from the end of the layer's
+write pass (interface specification, section 4.6).
 
 The new record is stored for every lane, frozen or not. A message that was
 not added to the posterior is marked not applied, so it is never subtracted

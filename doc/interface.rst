@@ -421,10 +421,10 @@ convergence test use that sum. The decoder treats each entry as its own edge
 of the layered schedule. Every entry of the row reads the column's posterior
 before any of them writes it back, the check messages of all of them are
 kept, and the write-backs follow table order. Each lane of the column
-therefore keeps the value written by the row's last entry on that column
-(or by an earlier entry when early decision masks the last write of the
-lane), and the posterior updates of the other entries are lost for that
-layer. A later layer reads the column only after every write of it has
+therefore keeps the value and frozen bit written by the row's last entry on
+that column (or by an earlier entry when early decision masks the last write
+of the lane), and the posterior updates of the other entries are lost for
+that layer. A later layer reads the column only after every write of it has
 committed. Such a code decodes worse than its matrix suggests, but the pass
 flag still needs a zero syndrome and a matching CRC.
 
