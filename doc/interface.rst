@@ -206,8 +206,8 @@ Offset     Name                 Access  Description
 A read of an unmapped or unaligned offset, a write to an RO register or an
 unmapped or unaligned offset, and a write with a strobe clear all complete
 with ``pslverr`` set and set ``ERR_STATUS.BAD_ACCESS``. They change nothing
-else. Reads of WO and WA registers return zero without an error. ``pprot``
-is ignored.
+else. Reads of WO and WA registers return zero without an error. Register
+bits not named below read zero and ignore writes. ``pprot`` is ignored.
 
 4.1 Identification and limits
 -----------------------------
