@@ -344,7 +344,8 @@ Bit   Name                 Set when
 3     ``SUBMIT_FEATURE``   A submit asked for a plane count or option not built
 4     ``SUBMIT_FENCED``    A submit named a fenced tag
 5     ``CODE_LOCKED``      A code write was refused because of the slot state
-6     ``CODE_HEADER``      A valid bit was set on a header out of range
+6     ``CODE_HEADER``      A valid bit was set on a header out of range, or a
+                           ``CT_DATA`` write named an entry of 800 or more
 7     ``BAD_ACCESS``       Unmapped offset, RO write or partial strobe
 8     ``UNKNOWN_FRAME``    An input frame matched no waiting job and was dropped
 9     ``ABORT_MISS``       An abort named no outstanding job
@@ -394,7 +395,8 @@ A write to ``CT_DATA`` is refused with ``CT_CLEARING`` while the code table
 is being cleared after reset (section 3.1). Otherwise a write to ``CT_DATA``
 or ``CODE_DEG`` is accepted only while the slot's valid bit is clear
 (otherwise ``CODE_LOCKED``), and a ``CT_DATA`` write with an entry index of
-800 or more is refused with ``CODE_HEADER``. A write to
+800 or more is refused with ``CODE_HEADER``. A ``CT_DATA`` write to a valid
+slot is refused with ``CODE_LOCKED`` whatever its index. A write to
 ``CODE_CFG`` is refused while any outstanding job uses the slot, whatever the
 data. A write to ``CODE_CFG`` that sets the valid bit is refused when ``rows``
 or ``cols`` is out of range, which includes every header with (cols - rows) x Z
