@@ -541,10 +541,11 @@ A job moves through the states QUEUED, LOADING, READY, DECODING, OUTPUT and
 DONE. It is QUEUED from its submit until ``nyl_ingest`` takes it, LOADING
 while its frame loads into a posterior bank, READY until the core takes the
 bank, DECODING while the core holds the bank, OUTPUT while its frame streams
-and DONE once its completion record is in the completion queue. Jobs are
-loaded, decoded, streamed and completed in submission order. A codeword that
-is clean on arrival goes from READY to OUTPUT with zero iterations, but still
-waits for the jobs ahead of it.
+and DONE once its completion record is in the completion queue. The record
+of a job that streams a frame is pushed after its TLAST beat has been
+accepted. Jobs are loaded, decoded, streamed and completed in submission
+order. A codeword that is clean on arrival goes from READY to OUTPUT with
+zero iterations, but still waits for the jobs ahead of it.
 
 6.2 Frame matching
 ------------------
