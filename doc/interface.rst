@@ -89,7 +89,9 @@ While the logic is in reset, and until its synchronized reset is released:
 * ``m_axis_tvalid`` and ``irq`` are low.
 
 A frame that was partly sent when reset was asserted must be sent again from
-its first beat by the channel controller.
+its first beat by the channel controller. A frame in progress on ``m_axis``
+when reset is asserted ends without a TLAST beat, so the consumer must drop
+a frame left open by the block's reset, or be reset with the block.
 
 3.1 Code table clearing
 -----------------------
