@@ -524,8 +524,9 @@ Estimator read, APB read and lookup in the same cycle              Estimator fir
 7. Status codes
 ===============
 
-The status codes of a completion record and the fields they fill are given
-in the table below. Fields not filled are zero.
+Every record holds its job's ``tag`` and ``ctx`` and its ``status``. The
+status codes and the further fields they fill are given in the table below.
+Fields not filled are zero.
 
 =====  ================  =======================================================  ===========================
 Code   Name              Meaning                                                  Fields filled
