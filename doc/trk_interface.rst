@@ -77,11 +77,12 @@ after ``rst_n`` rises. The engine has one clock domain, so this reset is the
 reset of the whole engine.
 
 Reset empties the job queue and the completion queue, clears every sticky
-error bit, the interrupt enables, the staged job fields, the context command
-registers and the valid flag of every context. The context table memory is
-not reset. A context whose valid flag is clear is treated as not written,
-whatever its memory word holds. Jobs that were outstanding when reset was
-asserted never complete.
+error bit, the interrupt enables, the staged job fields, the valid flag of
+every context, ``CTX_WDATA0``, ``CTX_WDATA1``, ``CTX_RDATA0``,
+``CTX_RDATA1`` and ``CTX_STATUS``, and cancels a context command in
+progress. The context table memory is not reset. A context whose valid flag
+is clear is treated as not written, whatever its memory word holds. Jobs
+that were outstanding when reset was asserted never complete.
 
 While the logic is in reset, and until its synchronized reset is released:
 
