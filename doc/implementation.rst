@@ -751,12 +751,18 @@ Unit                  Flops  Largest registers
 6.3 Layout
 ----------
 
-The engine is above the layout limit of 40,000 cells after synthesis, so
-``make pnr-trk`` stops at its cell count check before any layout step. It
-has not been laid out. The flow's ``floorplan`` target was run once in the
-``synth-trk`` work folder, on commit ``a5793e5`` with the same netlist, to
-check the configuration, and the flow accepted it. The floorplan is given in
-the table below.
+On commit ``92f77fd`` the cell count check of ``make synth-trk`` reads
+37,281 cells, under the layout limit of 40,000, and the worst setup slack is
++693.5 ps at WC and +1,289.1 ps at BC (Nylon-LDPC Read-Threshold Tracking
+Engine Microarchitecture, section 5). The sources of section 6.2 were above
+the limit.
+``make pnr-trk`` has not been run on these sources, so the engine has no
+layout and no placement, clock tree or routing figure. The flow's
+``floorplan`` target was run once in the ``synth-trk`` work folder, on
+commit ``a5793e5`` with the netlist of the first sources (53,430 cells), to
+check the configuration, and the flow accepted it. That floorplan is given
+in the table below. The netlist of ``92f77fd``, about 30 % smaller, has not
+been floorplanned.
 
 =========================  ==============================================================
 Figure                     Floorplan
@@ -775,12 +781,11 @@ buffers it (section 2). The step leaves them and ends normally.
 
 A layout will need the following from the integrator:
 
-* the cell count brought below the limit in the RTL, or the limit raised for
-  this design, because ``pnr-trk`` refuses the netlist until then,
 * a check of the measured clock tree in ``nyl_route_clock_latency.rpt``
   against the 150 ps taken in the constraints,
 * hold repair at the table macros, whose write data and enable pins are
-  driven straight from flops and meet hold by 20.5 ps before the tree,
+  driven straight from flops and met hold by 20.5 ps before the tree on the
+  first sources,
 * a work folder outside the build folder where space is short
   (``TRK_PNR_WORK``).
 
