@@ -35,7 +35,7 @@ synchronous to ``clk``.
 Port                   Dir    Width        Description
 =====================  =====  ===========  ==============================================
 ``clk``                in     1            Clock
-``rst_n``              in     1            Asynchronous reset, active low
+``rst_n``              in     1            Reset, active low (section 3)
 ``psel``               in     1            APB4 select
 ``penable``            in     1            APB4 enable
 ``pwrite``             in     1            APB4 write
@@ -72,6 +72,17 @@ build has ``Lanes`` = 256 with both options included.
 synchronizer, so the logic leaves reset on the second rising edge of ``clk``
 after ``rst_n`` rises. The block has one clock domain, so this reset is the
 reset of the whole block.
+
+``rst_n`` may be asserted at any time while no peer of the block runs on
+``clk``, for example at power-up. While peers run on ``clk``, ``rst_n`` must
+be asserted from a flop clocked by ``clk`` and must reach the port within
+260.4 ps (10 % of the 2,604 ps period) of the rising edge that launches it.
+``pready``, ``pslverr``, ``s_axis_tready``, ``m_axis_tvalid`` and ``irq``
+then fall in that cycle, before the next rising edge, so no flop of a peer
+samples them while they change. The path from ``rst_n`` through the clear
+of the synchronizer and the reset tree to the output ports is timed at both
+corners (Nylon-LDPC Implementation on ASAP7, section 2). The release of
+``rst_n`` may come at any time, because the synchronizer resolves it.
 
 Reset empties the job queue and the completion queue, frees both posterior
 banks, clears every sticky error bit, the interrupt enables, the performance

@@ -41,7 +41,7 @@ synchronous to ``clk``.
 Port                   Dir    Width  Description
 =====================  =====  =====  ==============================================
 ``clk``                in     1      Clock
-``rst_n``              in     1      Asynchronous reset, active low
+``rst_n``              in     1      Reset, active low (section 3)
 ``psel``               in     1      APB4 select
 ``penable``            in     1      APB4 enable
 ``pwrite``             in     1      APB4 write
@@ -75,6 +75,18 @@ The engine has no build options.
 synchronizer, so the logic leaves reset on the second rising edge of ``clk``
 after ``rst_n`` rises. The engine has one clock domain, so this reset is the
 reset of the whole engine.
+
+``rst_n`` may be asserted at any time while no peer of the engine runs on
+``clk``, for example at power-up. While peers run on ``clk``, ``rst_n`` must
+be asserted from a flop clocked by ``clk`` and must reach the port within
+260.4 ps (10 % of the 2,604 ps period) of the rising edge that launches it.
+``pready``, ``pslverr``, ``s_axis_tready``, ``irq``, ``lkp_ready`` and
+``lkp_rsp_valid`` then fall in that cycle, before the next rising edge, so
+no flop of a peer samples them while they change. The path from ``rst_n``
+through the clear of the synchronizer and the reset tree to the output
+ports is timed at both corners (Nylon-LDPC Implementation on ASAP7, section
+2). The release of ``rst_n`` may come at any time, because the synchronizer
+resolves it.
 
 Reset empties the job queue and the completion queue, clears every sticky
 error bit, the interrupt enables, the staged job fields, the valid flag of
@@ -423,11 +435,12 @@ The lookup shares the table's read port with the estimator and APB context
 reads, which take it first. ``lkp_ready`` is low in a cycle in which the
 estimator or an APB read command takes the read port, and high in every other
 cycle from the second cycle out of reset. It is driven from a flop in that
-first cycle, so that the synchronized reset, which fans out to every flop of
-the engine, does not reach an output port. A lookup therefore waits at most
-one cycle per estimator job and one per APB read command. A lookup sees every context write that has
-landed before the cycle in which it is accepted, and a lookup accepted in the
-cycle a write lands sees that write too.
+first cycle, so that the release of the synchronized reset, which fans out
+to every flop of the engine, does not reach an output port. A lookup
+therefore waits at most one cycle per estimator job and one per APB read
+command. A lookup sees every context write that has landed before the cycle
+in which it is accepted, and a lookup accepted in the cycle a write lands
+sees that write too.
 
 6. Jobs
 =======
