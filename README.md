@@ -184,7 +184,7 @@ target that measured it.
 | Circulant-slot use, same run (`PERF_USEFUL` / `PERF_BUSY`) | 88.2 % | at least 85 % | `make sim-run TEST=throughput SEED=1` |
 | Input cycles lost between back-to-back frames, same run | 0 | 0 | `make sim-run TEST=throughput SEED=1` |
 | Steady-state iteration length of the default code (lower-rate code) | 584 cycles (604 cycles) | | `make code-check` |
-| Fail-fast, LIMIT and STALL jobs at limits 1 to 20 on every code, worst share of the bound (limit x iteration length + 300 cycles, from the core taking the codeword to the visible completion record) | 0.994 | at most 1 | `make sim-run TEST=fail_fast SEED=13` |
+| Fail-fast, LIMIT and STALL jobs at limits 1 to 20 on every code, one at a time with the output always ready, worst share of the bound L x T + 300 cycles from the core taking the codeword to the record read at `CPL_HEAD0`. L is the limit (LIMIT) or the iterations run (STALL). T is the code's steady-state iteration length, which its table fixes through the issue rules of the microarchitecture specification, sections 4.1 and 4.2, and which the timing model in `dv/tools/nyl_codegen.py` (`timing`) computes from any table | 0.994 | at most 1 | `make sim-run TEST=fail_fast SEED=13` |
 | Combined posterior and check-message write cut with early decision, thresholds 56, 80, 112, 127 (posterior 53.1 %, sign 17.0 %, magnitude 0 %) | 34.5 % | at least 30 % | `make ed-measure` |
 | Frame error rate with early decision over without, raw BER 0.000874 and limit 3 (4,000 codewords) | 0.99 | at most 1.2 | `make ed-fer` |
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
@@ -315,7 +315,7 @@ fails, or a weakness found in review, with its reason.
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
 | Layout incomplete: `make pnr` fails | Seven of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table`, `nyl_banks` and, in its fourth attempt, `nyl_jobq`. Its third attempt had routed clean but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps at BC. The constraint file now takes 120 ps for the unit. Its routing violations after the first pass sat spread over the core, not at the die edge, and the later passes removed them, so its RTL was not changed. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it has not been run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 22 cannot run on a netlist, because 15 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
-| Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
+| Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds. The bound runs from the core taking the codeword, which the ports do not show. When every job ahead of it has pushed its record by the time the TLAST beat of its frame is accepted, the core takes the codeword E + 14 cycles after that beat, where E is the number of entries in the code's table, and one cycle later for each column of another frame written meanwhile. With no other frame loading, the bound is then L x T + E + 314 cycles from the TLAST beat. A job whose frame ends while the job ahead of it still decodes reaches the core later, and the bound does not cover that wait. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
 | Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
 | Writes after a parity error while decoding | A layer visit whose read pass sees a parity error in the posterior, sign or magnitude memory, or in code table copy A, retires its slots but writes no posterior lane, sign word or magnitude record, and a slot whose Q FIFO word fails parity writes nothing, so no core memory is written with a value computed from a word that failed parity. The check bits and flip flag of the poisoned visit are still computed from the bad word and reported, but a pending parity error takes priority, so the job can only end PARITY_ERROR. After a Q FIFO error the other slots of that layer and its magnitude record are still written, so the memories of the failed job no longer agree with one another. The job sends no frame, and the bank is loaded afresh for the next codeword. |
