@@ -35,7 +35,7 @@ synchronous to ``clk``.
 Port                   Dir    Width        Description
 =====================  =====  ===========  ==============================================
 ``clk``                in     1            Clock
-``rst_n``              in     1            Asynchronous reset, active low
+``rst_n``              in     1            Reset, active low (section 3)
 ``psel``               in     1            APB4 select
 ``penable``            in     1            APB4 enable
 ``pwrite``             in     1            APB4 write
@@ -73,6 +73,17 @@ synchronizer, so the logic leaves reset on the second rising edge of ``clk``
 after ``rst_n`` rises. The block has one clock domain, so this reset is the
 reset of the whole block.
 
+``rst_n`` may be asserted at any time while no peer of the block runs on
+``clk``, for example at power-up. While peers run on ``clk``, ``rst_n`` must
+be asserted from a flop clocked by ``clk`` and must reach the port within
+260.4 ps (10 % of the 2,604 ps period) of the rising edge that launches it.
+``pready``, ``pslverr``, ``s_axis_tready``, ``m_axis_tvalid`` and ``irq``
+then fall in that cycle, before the next rising edge, so no flop of a peer
+samples them while they change. The path from ``rst_n`` through the clear
+of the synchronizer and the reset tree to the output ports is timed at both
+corners (Nylon-LDPC Implementation on ASAP7, section 2). The release of
+``rst_n`` may come at any time, because the synchronizer resolves it.
+
 Reset empties the job queue and the completion queue, frees both posterior
 banks, clears every sticky error bit, the interrupt enables, the performance
 counters, the staged job descriptor, ``CT_ADDR``, the tag fences and the
@@ -89,7 +100,9 @@ While the logic is in reset, and until its synchronized reset is released:
 * ``m_axis_tvalid`` and ``irq`` are low.
 
 A frame that was partly sent when reset was asserted must be sent again from
-its first beat by the channel controller.
+its first beat by the channel controller. A frame in progress on ``m_axis``
+when reset is asserted ends without a TLAST beat, so the consumer must drop
+a frame left open by the block's reset, or be reset with the block.
 
 3.1 Code table clearing
 -----------------------
@@ -206,8 +219,8 @@ Offset     Name                 Access  Description
 A read of an unmapped or unaligned offset, a write to an RO register or an
 unmapped or unaligned offset, and a write with a strobe clear all complete
 with ``pslverr`` set and set ``ERR_STATUS.BAD_ACCESS``. They change nothing
-else. Reads of WO and WA registers return zero without an error. ``pprot``
-is ignored.
+else. Reads of WO and WA registers return zero without an error. Register
+bits not named below read zero and ignore writes. ``pprot`` is ignored.
 
 4.1 Identification and limits
 -----------------------------
@@ -344,7 +357,8 @@ Bit   Name                 Set when
 3     ``SUBMIT_FEATURE``   A submit asked for a plane count or option not built
 4     ``SUBMIT_FENCED``    A submit named a fenced tag
 5     ``CODE_LOCKED``      A code write was refused because of the slot state
-6     ``CODE_HEADER``      A valid bit was set on a header out of range
+6     ``CODE_HEADER``      A valid bit was set on a header out of range, or a
+                           ``CT_DATA`` write named an entry of 800 or more
 7     ``BAD_ACCESS``       Unmapped offset, RO write or partial strobe
 8     ``UNKNOWN_FRAME``    An input frame matched no waiting job and was dropped
 9     ``ABORT_MISS``       An abort named no outstanding job
@@ -394,7 +408,8 @@ A write to ``CT_DATA`` is refused with ``CT_CLEARING`` while the code table
 is being cleared after reset (section 3.1). Otherwise a write to ``CT_DATA``
 or ``CODE_DEG`` is accepted only while the slot's valid bit is clear
 (otherwise ``CODE_LOCKED``), and a ``CT_DATA`` write with an entry index of
-800 or more is refused with ``CODE_HEADER``. A write to
+800 or more is refused with ``CODE_HEADER``. A ``CT_DATA`` write to a valid
+slot is refused with ``CODE_LOCKED`` whatever its index. A write to
 ``CODE_CFG`` is refused while any outstanding job uses the slot, whatever the
 data. A write to ``CODE_CFG`` that sets the valid bit is refused when ``rows``
 or ``cols`` is out of range, which includes every header with (cols - rows) x Z
@@ -421,10 +436,10 @@ convergence test use that sum. The decoder treats each entry as its own edge
 of the layered schedule. Every entry of the row reads the column's posterior
 before any of them writes it back, the check messages of all of them are
 kept, and the write-backs follow table order. Each lane of the column
-therefore keeps the value written by the row's last entry on that column
-(or by an earlier entry when early decision masks the last write of the
-lane), and the posterior updates of the other entries are lost for that
-layer. A later layer reads the column only after every write of it has
+therefore keeps the value and frozen bit written by the row's last entry on
+that column (or by an earlier entry when early decision masks the last write
+of the lane), and the posterior updates of the other entries are lost for
+that layer. A later layer reads the column only after every write of it has
 committed. Such a code decodes worse than its matrix suggests, but the pass
 flag still needs a zero syndrome and a matching CRC.
 
@@ -539,10 +554,11 @@ A job moves through the states QUEUED, LOADING, READY, DECODING, OUTPUT and
 DONE. It is QUEUED from its submit until ``nyl_ingest`` takes it, LOADING
 while its frame loads into a posterior bank, READY until the core takes the
 bank, DECODING while the core holds the bank, OUTPUT while its frame streams
-and DONE once its completion record is in the completion queue. Jobs are
-loaded, decoded, streamed and completed in submission order. A codeword that
-is clean on arrival goes from READY to OUTPUT with zero iterations, but still
-waits for the jobs ahead of it.
+and DONE once its completion record is in the completion queue. The record
+of a job that streams a frame is pushed after its TLAST beat has been
+accepted. Jobs are loaded, decoded, streamed and completed in submission
+order. A codeword that is clean on arrival goes from READY to OUTPUT with
+zero iterations, but still waits for the jobs ahead of it.
 
 6.2 Frame matching
 ------------------
