@@ -14,14 +14,22 @@ NUMBER = r"-?\d+(?:\.\d+)?"
 # The timer reports a slack of about 1e30 when it finds no constrained path
 NO_PATH = 1e20
 
+CORNERS = ("WC", "BC")
+
+# Line forms of each section, tried in turn
 LINE_FORMS = {
-    "design": rf"(name|variant|stage|period_ps|runtime_s)\s+({NAME})",
-    "cells": rf"(cells|cell_area_um2|macro_area_um2|area_um2|macro_types)\s+({NUMBER})",
-    "macros": rf"({NAME})\s+(\d+)",
-    "ports": rf"(inputs|outputs|input_no_min|input_no_max|output_no_min|output_no_max)\s+(\d+)",
-    "route": rf"(unrouted_nets|drc_violations)\s+(\d+)",
-    "slack": rf"(WC|BC)\s+(setup|hold)\s+({NUMBER})",
-    "paths": rf"({NUMBER})\s+({NAME})\s+({NAME})",
+    "design": [rf"(name|variant|stage|period_ps|runtime_s)\s+({NAME})"],
+    "cells": [rf"(cells|cell_area_um2|macro_area_um2|area_um2|macro_types)\s+({NUMBER})"],
+    "macros": [rf"({NAME})\s+(\d+)"],
+    "ports": [rf"(inputs|outputs|input_no_min|input_no_max|output_no_min|output_no_max)\s+(\d+)"],
+    "route": [rf"(unrouted_nets|drc_violations)\s+(\d+)"],
+    "clock": [rf"(WC|BC)\s+(estimate|min|max|midpoint|used)\s+({NUMBER})"],
+    "slack": [rf"(WC|BC)\s+(setup|hold)\s+({NUMBER})"],
+    "paths": [rf"({NUMBER})\s+({NAME})\s+({NAME})"],
+    "reset": [r"(none)",
+              r"(outputs|stray)\s+(\d+)",
+              rf"(WC|BC)\s+(setup|hold)\s+(no_path)",
+              rf"(WC|BC)\s+(setup|hold)\s+({NUMBER})\s+({NAME})"],
 }
 
 REQUIRED = {
@@ -33,6 +41,16 @@ REQUIRED = {
 }
 
 PATH_SECTIONS = ("paths WC setup", "paths BC hold")
+
+CLOCK_KEYS = ("estimate", "min", "max", "midpoint", "used")
+
+# The clock section holds figures of two decimals
+CLOCK_TOLERANCE = 0.011
+
+# Sections of a routed design only. Before the tree the clock is ideal, the
+# ports are timed against the estimate of the constraints and the clear arcs
+# of the flops are not timed.
+ROUTE_SECTIONS = ("route", "clock", "reset")
 
 # Before the clock tree the clock is ideal and no net is buffered, so a hold
 # figure there only compares a flop's clock-to-output delay with the hold
@@ -58,11 +76,84 @@ def parse(path):
                 sections[current] = []
                 continue
             kind = current.split()[0] if current else None
-            match = re.fullmatch(LINE_FORMS[kind], line.strip()) if kind in LINE_FORMS else None
-            if not match:
+            for form in LINE_FORMS.get(kind, []):
+                match = re.fullmatch(form, line.strip())
+                if match:
+                    sections[current].append(match.groups())
+                    break
+            else:
                 raise ValueError(f"line {number}: cannot parse '{line}'")
-            sections[current].append(match.groups())
     return sections
+
+
+def check_clock(rows):
+    """Each corner must be timed against the midpoint of its measured tree."""
+    errors = []
+    values = {}
+    for corner, key, value in rows:
+        if (corner, key) in values:
+            errors.append(f"clock: {corner} {key} repeated")
+        values[(corner, key)] = float(value)
+    for corner in CORNERS:
+        missing = [key for key in CLOCK_KEYS if (corner, key) not in values]
+        if missing:
+            errors.append(f"clock: {corner} lacks {', '.join(missing)}")
+            continue
+        low, high = values[(corner, "min")], values[(corner, "max")]
+        midpoint, used = values[(corner, "midpoint")], values[(corner, "used")]
+        if low > high:
+            errors.append(f"clock: {corner} minimum latency {low} ps above the maximum {high} ps")
+        if abs(midpoint - (low + high) / 2) > CLOCK_TOLERANCE:
+            errors.append(f"clock: {corner} midpoint {midpoint} ps is not halfway between "
+                          f"{low} ps and {high} ps")
+        if abs(used - midpoint) > CLOCK_TOLERANCE:
+            errors.append(f"clock: {corner} ports timed against {used} ps, not the measured "
+                          f"midpoint {midpoint} ps")
+    return errors
+
+
+def check_reset(rows):
+    """Reset assertion must reach the block's outputs in time, and no other."""
+    if rows == [("none",)]:
+        return []
+    errors = []
+    counts = {}
+    slacks = {}
+    for row in rows:
+        if row[0] == "none":
+            errors.append("reset: 'none' beside other lines")
+        elif row[0] in ("outputs", "stray"):
+            if row[0] in counts:
+                errors.append(f"reset: {row[0]} repeated")
+            counts[row[0]] = int(row[1])
+        else:
+            if row[:2] in slacks:
+                errors.append(f"reset: {row[0]} {row[1]} repeated")
+            slacks[row[:2]] = row[2:]
+    for key in ("outputs", "stray"):
+        if key not in counts:
+            errors.append(f"reset: no {key} line")
+    if counts.get("outputs") == 0:
+        errors.append("reset: no block output in the design, but the section is not 'none'")
+    if counts.get("stray", 0):
+        errors.append(f"reset: rst_n reaches {counts['stray']} outputs that are not the "
+                      "block's on a timed path")
+    if not counts.get("outputs"):
+        return errors
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            found = slacks.get((corner, kind))
+            if found is None:
+                errors.append(f"reset: no {corner} {kind} line")
+            elif found[0] == "no_path":
+                errors.append(f"reset: {corner} {kind}: no timed path from rst_n to the "
+                              "block's outputs")
+            elif float(found[0]) >= NO_PATH:
+                errors.append(f"reset: {corner} {kind}: no constrained path")
+            elif float(found[0]) < 0:
+                errors.append(f"reset: {corner} {kind}: negative slack {found[0]} ps "
+                              f"from rst_n to {found[1]}")
+    return errors
 
 
 def check(sections):
@@ -125,7 +216,19 @@ def check(sections):
                 errors.append(f"section 'route' lacks {key}")
             elif int(route[key]) != 0:
                 errors.append(f"{key}: {route[key]}")
-    elif design.get("stage") != "synth":
+        if "clock" in sections:
+            errors += check_clock(sections["clock"])
+        else:
+            errors.append("missing section 'clock'")
+        if "reset" in sections:
+            errors += check_reset(sections["reset"])
+        else:
+            errors.append("missing section 'reset'")
+    elif design.get("stage") == "synth":
+        for name in ROUTE_SECTIONS:
+            if name in sections:
+                errors.append(f"section '{name}' after synthesis, which has no clock tree")
+    else:
         errors.append(f"unknown stage '{design.get('stage')}'")
 
     return errors
@@ -183,6 +286,15 @@ def show(sections):
     print(f"  ports {ports.get('inputs')} in, {ports.get('outputs')} out")
     for name, value in sections.get("route", []):
         print(f"  {name} {value}")
+    if design.get("stage") == "synth":
+        print("  clock ideal before the tree, ports timed against the estimate of the constraints")
+    clock = {(corner, key): value for corner, key, value in sections.get("clock", [])}
+    for corner in CORNERS:
+        if (corner, "used") in clock:
+            print(f"  clock {corner}: tree {clock.get((corner, 'min'))} to "
+                  f"{clock.get((corner, 'max'))} ps, midpoint {clock.get((corner, 'midpoint'))} ps, "
+                  f"ports timed against {clock[(corner, 'used')]} ps "
+                  f"(estimate {clock.get((corner, 'estimate'))} ps)")
     unjudged = UNJUDGED.get(design.get("stage"), set())
     for corner, kind, value in sections.get("slack", []):
         note = ", reported, not judged before the clock tree" if kind in unjudged else ""
@@ -191,6 +303,13 @@ def show(sections):
         rows = sections.get(name, [])
         if rows:
             print(f"  worst path {name[6:]}: {rows[0][0]} ps, {rows[0][1]} -> {rows[0][2]}")
+    reset = sections.get("reset", [])
+    if reset == [("none",)]:
+        print("  reset: no block output in the design")
+    for row in reset:
+        if row[0] in CORNERS:
+            target = f" to {row[3]}" if len(row) > 3 else ""
+            print(f"  reset {row[0]} {row[1]}: {row[2]}{target}")
 
 
 def main():

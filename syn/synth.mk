@@ -369,8 +369,8 @@ if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   set log_pattern {1_*.log}
 
-  # The synchronized reset is one unbuffered net until placement, so recovery
-  # and removal are checked only on the routed design.
+  # The synchronized reset is one unbuffered net until placement, so recovery,
+  # removal and the clear arcs of the flops are timed only on the routed design.
   set sta_recovery_removal_checks_enabled 0
 } else {
   load_design 5_route.odb 5_route.sdc
@@ -380,13 +380,17 @@ if {$stage eq "synth"} {
   extract_parasitics -ext_model_file $::env(RCX_RULES)
   write_spef $::env(RESULTS_DIR)/5_route.spef
   read_spef $::env(RESULTS_DIR)/5_route.spef
+
+  # The timer skips the arcs from a flop's clear to its output by default, and
+  # reset assertion reaches the outputs through them
+  set ::sta_preset_clear_arcs_enabled 1
 }
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
 
 # -----------------------------------------------------------------------------
-# Flow time and clock
+# Flow time
 # -----------------------------------------------------------------------------
 
 set seconds 0
@@ -456,10 +460,24 @@ foreach name [lsort [dict keys $macros]] {
 # Port delays
 # -----------------------------------------------------------------------------
 
+# Source latency of clk_io in a copy of the constraints as the timer holds them
+proc io_latency {sdc_copy} {
+  set handle [open $sdc_copy r]
+  set text [read $handle]
+  close $handle
+  set pattern {^set_clock_latency -source (\S+) \[get_clocks \{clk_io\}\]$}
+  set found [regexp -all -inline -line $pattern $text]
+  if {[llength $found] != 2} {
+    error "$sdc_copy: expected one source latency of clk_io, found [expr {[llength $found] / 2}]"
+  }
+  return [lindex $found 1]
+}
+
 # Every data port needs its own minimum and maximum delay. They are read back
 # from the constraints as the timer holds them, one port per line.
 set sdc_copy $reports/nyl_${stage}_ports.sdc
 write_sdc -no_timestamp $sdc_copy
+set estimate [io_latency $sdc_copy]
 set port_delays [dict create]
 set handle [open $sdc_copy r]
 foreach line [split [read $handle] "\n"] {
@@ -513,48 +531,174 @@ if {$stage eq "route"} {
   set violations [regexp -all -line {^\s*violation type:} [read $handle]]
   close $handle
 
-  # Insertion delay of the tree at both corners, against the figure the
-  # constraints take for this design
-  report_clock_latency -clocks clk -digits 1 > $reports/nyl_route_clock_latency.rpt
-
   puts $summary "== route"
   puts $summary "unrouted_nets   $unrouted"
   puts $summary "drc_violations  $violations"
 }
 
 # -----------------------------------------------------------------------------
-# Slack per corner
+# Clock tree latency
 # -----------------------------------------------------------------------------
 
-puts $summary "== slack"
-foreach scene {WC BC} {
-  foreach {check min_max} {setup max hold min} {
-    set slack [sta::time_sta_ui [sta::worst_slack_scene [sta::find_scene $scene] $min_max]]
-    puts $summary [format "%-3s %-6s %.1f" $scene $check $slack]
-    report_checks -path_delay $min_max -scenes $scene -group_path_count 5 \
-      -fields {fanout cap slew} -digits 1 > $reports/nyl_${stage}_${scene}_${check}.rpt
+# Smallest and largest network latency of clk at one corner, read from the
+# timer's report, which gives the two in the min and max columns after the
+# rise -> rise line. The report is kept.
+proc clock_range {scene report} {
+  sta::redirect_string_begin
+  report_clock_latency -clocks clk -scenes $scene -digits 2
+  set text [sta::redirect_string_end]
+  set handle [open $report a]
+  puts $handle "Scene $scene\n$text"
+  close $handle
+
+  set lines [split $text "\n"]
+  set first [lsearch -exact $lines "rise -> rise"]
+  if {$first < 0 || ![regexp {^(\s*min)(\s*max)$} [lindex $lines $first+1] -> min_column max_column]} {
+    error "$report: no rise -> rise table at $scene"
   }
+  set min_end [string length $min_column]
+  set max_end [expr {$min_end + [string length $max_column]}]
+  set found [dict create]
+  foreach line [lrange $lines $first+2 end] {
+    if {[string match {---*} $line]} { break }
+    if {[regexp {^(\s*)(-?\d+(?:\.\d+)?)\s+network latency \S} $line -> indent value]} {
+      set end [expr {[string length $indent] + [string length $value]}]
+      if {$end == $min_end && ![dict exists $found min]} {
+        dict set found min $value
+      } elseif {$end == $max_end && ![dict exists $found max]} {
+        dict set found max $value
+      } else {
+        error "$report: cannot place '$line' at $scene"
+      }
+    }
+  }
+  if {![dict exists $found min] || ![dict exists $found max]} {
+    error "$report: no minimum and maximum network latency at $scene"
+  }
+  return [list [dict get $found min] [dict get $found max]]
 }
 
 # -----------------------------------------------------------------------------
-# Worst paths
+# Timing per corner
 # -----------------------------------------------------------------------------
 
-# Paths into the bits of one register are listed once, by the worst bit
-foreach {scene check min_max} {WC setup max BC hold min} {
-  puts $summary "== paths $scene $check"
-  set seen  [dict create]
-  set paths [find_timing_paths -path_delay $min_max -scenes $scene \
-               -group_path_count 20000 -sort_by_slack]
-  foreach path $paths {
-    set from [get_full_name [get_property $path startpoint]]
-    set to   [get_full_name [get_property $path endpoint]]
-    set key  [regsub -all {\[\d+\]} "$from $to" {[*]}]
-    if {[dict exists $seen $key]} { continue }
-    dict set seen $key 1
-    puts $summary [format "%.1f %s %s" [get_property $path slack] $from $to]
-    if {[dict size $seen] == 10} { break }
+# After routing each corner is timed with the ports against the midpoint of the
+# tree's insertion delay at that corner, measured here, in place of the
+# estimate of the constraints. Paths into the bits of one register are listed
+# once, by the worst bit.
+
+# Outputs of the block, the same list as the constraint file's, to which reset
+# assertion is timed
+if {$::env(DESIGN_NAME) eq "nyl_trk_top"} {
+  set block_outputs {prdata pready pslverr s_axis_tready lkp_ready lkp_rsp_valid lkp_rsp_offset
+                     lkp_rsp_error irq}
+} else {
+  set block_outputs {prdata pready pslverr s_axis_tready m_axis_tvalid m_axis_tdata m_axis_tlast
+                     m_axis_tid m_axis_tuser irq}
+}
+set reset_outputs {}
+set other_outputs {}
+foreach port [all_outputs] {
+  if {[regsub {\[\d+\]$} [get_full_name $port] {}] in $block_outputs} {
+    lappend reset_outputs $port
+  } else {
+    lappend other_outputs $port
   }
+}
+
+set clock_lines {}
+set slack_lines {}
+set path_lines  [dict create]
+set reset_lines {}
+set latency_report $reports/nyl_route_clock_latency.rpt
+file delete -force $latency_report
+
+foreach scene {WC BC} {
+  if {$stage eq "route"} {
+    lassign [clock_range $scene $latency_report] tree_min tree_max
+    set midpoint [expr {($tree_min + $tree_max) / 2.0}]
+    set_clock_latency -source $midpoint [get_clocks clk_io]
+    write_sdc -no_timestamp $reports/nyl_route_${scene}.sdc
+    set used [io_latency $reports/nyl_route_${scene}.sdc]
+    foreach {name value} [list estimate $estimate min $tree_min max $tree_max midpoint $midpoint \
+                            used $used] {
+      lappend clock_lines [format "%-3s %-9s %.2f" $scene $name $value]
+    }
+  }
+
+  foreach {check min_max} {setup max hold min} {
+    set slack [sta::time_sta_ui [sta::worst_slack_scene [sta::find_scene $scene] $min_max]]
+    lappend slack_lines [format "%-3s %-6s %.1f" $scene $check $slack]
+    report_checks -path_delay $min_max -scenes $scene -group_path_count 5 \
+      -fields {fanout cap slew} -digits 1 > $reports/nyl_${stage}_${scene}_${check}.rpt
+
+    if {"$scene $check" in {{WC setup} {BC hold}}} {
+      set seen  [dict create]
+      set paths [find_timing_paths -path_delay $min_max -scenes $scene \
+                   -group_path_count 20000 -sort_by_slack]
+      foreach path $paths {
+        set from [get_full_name [get_property $path startpoint]]
+        set to   [get_full_name [get_property $path endpoint]]
+        set key  [regsub -all {\[\d+\]} "$from $to" {[*]}]
+        if {[dict exists $seen $key]} { continue }
+        dict set seen $key 1
+        dict lappend path_lines "$scene $check" \
+          [format "%.1f %s %s" [get_property $path slack] $from $to]
+        if {[dict size $seen] == 10} { break }
+      }
+    }
+
+    # Reset assertion to the block's outputs, and to no other output
+    if {$stage eq "route" && [llength $reset_outputs] > 0} {
+      set paths [find_timing_paths -from [get_ports rst_n] -to $reset_outputs \
+                   -path_delay $min_max -scenes $scene -group_path_count 1 -sort_by_slack]
+      if {[llength $paths] == 0} {
+        lappend reset_lines [format "%-3s %-6s no_path" $scene $check]
+      } else {
+        set path [lindex $paths 0]
+        lappend reset_lines [format "%-3s %-6s %.1f %s" $scene $check [get_property $path slack] \
+                               [get_full_name [get_property $path endpoint]]]
+      }
+      report_checks -from [get_ports rst_n] -to $reset_outputs -path_delay $min_max \
+        -scenes $scene -fields {fanout cap slew} -digits 1 \
+        > $reports/nyl_route_${scene}_reset_${check}.rpt
+    }
+  }
+}
+
+if {$stage eq "route"} {
+  set stray [dict create]
+  if {[llength $other_outputs] > 0} {
+    foreach path [find_timing_paths -from [get_ports rst_n] -to $other_outputs \
+                    -path_delay min_max -group_path_count 1000 -endpoint_path_count 1] {
+      dict set stray [get_full_name [get_property $path endpoint]] 1
+    }
+  }
+  set stray [dict size $stray]
+  if {[llength $reset_outputs] == 0 && $stray == 0} {
+    set reset_lines {none}
+  } else {
+    set reset_lines [linsert $reset_lines 0 \
+                       [format "outputs    %d" [llength $reset_outputs]] \
+                       [format "stray      %d" $stray]]
+  }
+
+  puts $summary "== clock"
+  puts $summary [join $clock_lines "\n"]
+}
+
+puts $summary "== slack"
+puts $summary [join $slack_lines "\n"]
+foreach name {{WC setup} {BC hold}} {
+  puts $summary "== paths $name"
+  if {[dict exists $path_lines $name]} {
+    puts $summary [join [dict get $path_lines $name] "\n"]
+  }
+}
+
+if {$stage eq "route"} {
+  puts $summary "== reset"
+  puts $summary [join $reset_lines "\n"]
 }
 
 close $summary
