@@ -189,6 +189,11 @@ foreach pin [all_registers -data_pins] {
 }
 set_false_path -from [get_ports rst_n] -to $data_pins
 
+# The same holds for every path through a clear or preset pin. At the tops
+# such paths also start at the synchronizer's output flop, whose output the
+# timer lets fall at a clock edge.
+set_false_path -through [all_registers -async_pins] -to $data_pins
+
 if {$design in {nyl_top nyl_trk_top}} {
   set_input_delay -clock clk_io -max $reset_block [get_ports rst_n]
   set_false_path -rise_from [get_ports rst_n]
