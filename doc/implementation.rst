@@ -20,8 +20,11 @@ constraint file takes the design name from the flow. After each run a timing
 script (in ``syn/synth.mk``) writes a summary, which ``syn/check_reports.py``
 checks. The check fails on a negative slack at either corner, a port without
 both a minimum and a maximum delay, a missing or unparsed section or report,
-a missing macro, an unrouted net or a router DRC violation. Hold after
-synthesis is the one figure that is reported but not judged (section 3).
+a missing macro, an unrouted net or a router DRC violation. On a routed
+design it also fails when a corner was not timed against the measured
+midpoint of the clock tree, or when reset assertion misses its budget at an
+output of the block (section 2). Hold after synthesis is the one figure that
+is reported but not judged (section 3).
 
 The make targets are given in the table below. None of them runs in CI.
 
@@ -37,33 +40,168 @@ Target           Run
 2. Constraints
 ==============
 
-The clock ``clk`` has a period of 2,604 ps. Its insertion delay is taken as
-450 ps, as ideal latency before the clock tree is built. Ports are timed
-against a virtual clock ``clk_io`` with the same source latency, so that
-port paths are timed alike before and after the clock tree. The port budgets
-are given in the table below.
+The clock ``clk`` has a period P of 2,604 ps. Ports are timed against a
+virtual clock ``clk_io``, which stands for the flops on the far side of each
+port. The corners are WC (slow, setup) and BC (fast, hold). The macro
+Liberty files have one corner, which both corners use.
 
-=======================  ========  ================================================
-Constraint               Value     Reason
-=======================  ========  ================================================
-Input delay, maximum     781.2 ps  30 % of the period for the logic outside
-Input delay, minimum     40 ps     A flop outside with no logic before the port
-Output delay, maximum    781.2 ps  30 % of the period for the logic outside
-Output delay, minimum    -20 ps    A flop outside with no logic after the port
+The full-size synthesis of section 3, the layouts of section 4 and the
+engine's synthesis in section 6.2 were timed under earlier constraints. These
+gave every port 30 % of the period on each side and an output hold of 20 ps,
+timed the ports of each design against a fixed clock latency and did not time
+reset assertion.
+
+2.1 Port budgets
+----------------
+
+Every net between two units and every port of the block has one arrival
+budget a, the time after the clock edge by which the output pin of its
+driver is stable. A wire allowance W of 0.05 P (130.2 ps) covers the
+top-level wire between two units and the clock skew between their clock
+pins. Every design takes the port delays given in the table below.
+
+=======================  ======  =====================================================
+Constraint               Value   Reason
+=======================  ======  =====================================================
+Output delay, maximum    P - a   The rest of the period belongs to the receiver
+Input delay, maximum     a + W   The arrival, with the wire and skew between units
+Output delay, minimum    -40 ps  Every output holds for 40 ps after the edge
+Input delay, minimum     40 ps   No input is assumed to hold for longer
 Input driver             BUFx2
 Output load              4 fF
-=======================  ========  ================================================
+=======================  ======  =====================================================
 
-A unit takes the same budgets at its own ports, so two units that meet them
-also meet the period between them. The only exception is a false path from
-``rst_n`` of ``nyl_top``, which is asserted with no relation to ``clk`` and
-reaches only the two flops of the reset synchronizer. A unit's ``rst_n`` is
-the synchronized reset and is timed like any other input. Before placement the
-synchronized reset is one unbuffered net, so recovery and removal are checked
-on routed designs only.
+The two ends of a net add up to P + W, so a path through any chain of units
+fits the period. This holds also where a path passes combinationally through
+a unit, which its own run times between a + W at the input and a at the
+output. Hold composes in the same way, because every output holds for as
+long as any input is assumed to.
 
-The corners are WC (slow, setup) and BC (fast, hold). The macro Liberty
-files have one corner, which both corners use.
+A port carries the name of its net, so both ends of a net take the same
+budget. The default budget is 0.45 P (1,171.8 ps). The others are given in
+the table below. They were chosen from every combinational path from an
+input to an output of the eight layout units after synthesis, so that each
+such path has at least 1.3 times its synthesized delay between its two
+budgets.
+
+================================================  ======  ====================================================
+Ports                                             a       Path through a unit
+================================================  ======  ====================================================
+``ingest_jobq_lookup_tag``                        0.10 P  Through ``nyl_jobq`` to ``jobq_ingest_tag_waiting``
+                                                          and ``jobq_ingest_tag_fenced``
+``term_verdict``, ``term_verdict_valid``          0.10 P  Through ``nyl_cnu`` and ``nyl_sched`` to their
+                                                          outputs
+``jobq_abort``                                    0.30 P  Through ``nyl_ingest`` to ``ingest_jobq_job_ready``
+                                                          and ``ingest_banks_claim_valid``, and through
+                                                          ``nyl_out`` to ``out_jobq_cpl_late_abort``
+``jobq_ingest_job``, ``jobq_ingest_job_valid``    0.35 P  Through ``nyl_ingest`` to ``ingest_jobq_job_ready``
+                                                          and ``ingest_banks_claim_valid``
+``s_axis_tvalid``, ``s_axis_tid`` (block inputs)  0.35 P  The same
+``out_jobq_cpl_late_abort``                       0.60 P  From ``jobq_abort`` through ``nyl_out``
+``ingest_jobq_job_ready``,                        0.75 P  From the tag lookup, the job and the stream through
+``ingest_banks_claim_valid``                              ``nyl_ingest``
+Every other net and block port                    0.45 P
+================================================  ======  ====================================================
+
+``nyl_core`` renames four nets on their way to other units.
+``core_banks_rd_en``, ``core_banks_rd_addr`` and ``core_banks_bank`` take
+the budgets of ``sched_cnu_op_valid_s0`` (through one AND gate with the void
+bit of the operation), of the column of ``sched_cnu_op_s0`` and of
+``sched_core_bank``. ``core_jobq_perf`` takes the latest budget of the six
+signals it packs (``sched_core_busy``, ``cnu_core_useful``,
+``sched_core_stall``, ``cnu_core_post_lanes``, ``cnu_core_sign_lanes`` and
+``cnu_core_mag_lanes``). All of them take the default at present. The
+tracking engine is a block of its own and takes the default at every port.
+
+The constraint file stops the run with an error when a budget lies outside
+0 to 1 - W, when the maximum input and output delays of a budget add up to
+less than P, when a design lacks a port that the table lists for it, or when
+it holds a port of the table that is not listed for it.
+
+The eight layout units at their layout sizes (section 4) and the tracking
+engine were synthesized and timed under these constraints, with the
+constraint file of commit ``f7130ac``. The units ran through the flow one at
+a time with the configuration and the timing script of the project, and the
+engine through ``make synth-trk``. Their standard cell counts, worst setup
+slack and worst path at WC are given in the table below. Every path through
+a unit has at least 1.35 times its synthesized delay between its budgets,
+the least being ``jobq_ingest_job`` to ``ingest_jobq_job_ready`` in
+``nyl_ingest`` (672.7 ps of 911.4 ps).
+
+==================  ======  =========  =========  ==========================================================
+Design              Cells   Setup, WC  Setup, BC  Worst path at WC
+==================  ======  =========  =========  ==========================================================
+``nyl_jobq``        23,840  +190.6 ps  +361.8 ps  ``ingest_jobq_job_ready`` to a tag fence flop
+``nyl_ingest``      9,522   +120.4 ps  +198.1 ps  Flop to ``ingest_jobq_lookup_tag``
+``nyl_out``         2,689   +394.5 ps  +531.3 ps  ``jobq_abort`` to ``out_jobq_cpl_late_abort``
+``nyl_banks``       7,615   +290.2 ps  +412.8 ps  ``ingest_banks_claim_valid`` to a slice owner flop
+``nyl_code_table``  2,462   +497.3 ps  +738.9 ps  Macro read data to ``ct_core_rd_perr``
+``nyl_sched``       13,902  +370.9 ps  +585.6 ps  ``term_verdict_valid`` to ``sched_term_perr_valid``
+``nyl_term``        1,279   +124.7 ps  +199.9 ps  Flop to ``term_verdict``
+``nyl_cnu``         23,565  +372.6 ps  +620.3 ps  Flop to ``cnu_term_flip``
+``nyl_trk_top``     37,279  +172.7 ps  +768.3 ps  ``s_axis_tdata`` to a popcount stage flop
+==================  ======  =========  =========  ==========================================================
+
+2.2 Clock latency
+-----------------
+
+The ports of a design are timed against the midpoint of its own clock tree's
+insertion delay range at the corner being timed, which is the source latency
+of ``clk_io``. The block's clock distribution must therefore reach the clock
+pin of each unit so that the midpoints of all units line up at each corner:
+the top-level delay to a unit's clock pin plus the unit's own midpoint must
+be the same for every unit. What remains of the difference between two units
+counts against W, with the wire between them.
+
+Before its tree is built, a design is timed with an estimate of its
+insertion delay, taken by ``clk`` as ideal latency and by ``clk_io`` as
+source latency, so port paths are timed alike before and after the tree. The
+constraint file lists one estimate per design. Each comes from the tree of
+an earlier layout at BC where there was one, and is otherwise scaled from
+the design's size. After routing, the timing script measures the smallest
+and largest network latency of ``clk`` at each corner, sets the source
+latency of ``clk_io`` to their midpoint and times that corner with it
+(section 4).
+
+2.3 Reset
+---------
+
+While its peers run on ``clk``, the ``rst_n`` of a block must be asserted
+from a flop clocked by ``clk`` and reach the port within 0.10 P (260.4 ps) of
+the launching edge. Its release may come at any time and is resolved by the
+reset synchronizer. The reset constraints are given in the table below.
+
+==============================  =================  =======  ===============================================
+Design                          Maximum delay      Minimum  False paths from ``rst_n``
+==============================  =================  =======  ===============================================
+``nyl_top``, ``nyl_trk_top``    260.4 ps (0.10 P)  40 ps    Release (rising edge), flop data pins
+A unit                          781.2 ps (0.30 P)  40 ps    Flop data pins, outputs other than the block's
+==============================  =================  =======  ===============================================
+
+A unit's ``rst_n`` is the synchronized reset. Its 0.30 P is the block's
+0.10 P and 0.20 P for the clear-to-output delay of the synchronizer and the
+reset distribution of the top level, which is a budget of the top level.
+Every flop that the clear reaches is held in reset, so the paths from
+``rst_n`` to flop data pins are false, and an output that only feeds other
+units reaches flops held in reset. The outputs of the block are ``prdata``,
+``pready``, ``pslverr``, ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tdata``, ``m_axis_tlast``, ``m_axis_tid``, ``m_axis_tuser`` and
+``irq``. Those of the engine are ``prdata``, ``pready``, ``pslverr``,
+``s_axis_tready``, ``lkp_ready``, ``lkp_rsp_valid``, ``lkp_rsp_offset``,
+``lkp_rsp_error`` and ``irq``. The timer counts the asynchronous pins of the
+flops among their data pins, so these are left out of the false path, and
+recovery and removal at the flops of a unit stay timed. The input pins of the
+macros count as data pins, so the false path covers them too. For the same
+reason every path through the clear or preset pin of a flop to a data pin is
+false in every design. At the tops such paths also start at the
+synchronizer's output flop, which the timer lets fall at a clock edge,
+although it only falls with the clear.
+
+Assertion reaches an output through the clear or preset arc of a flop, which
+the timer skips unless ``sta_preset_clear_arcs_enabled`` is set. The timing
+script sets it on routed designs only, because before placement the reset is
+one unbuffered net. Recovery and removal are left out after synthesis for
+the same reason.
 
 3. Synthesis
 ============
@@ -199,11 +337,44 @@ were packed into the strip above that row, at up to 81 % local density
 against the 55 % aimed at. Detailed routing ended its first pass with 3,682
 violations, most of them on M2.
 
-The virtual clock of a unit takes the insertion delay of the unit's own
-clock tree as its latency. The figures in the constraint file are read from
-earlier layouts of the units where there was one, and are otherwise scaled
-from the unit's size. Each routed unit writes its measured insertion delay
-to ``nyl_route_clock_latency.rpt``, which is compared with the figure taken.
+Up to routing the flow times a unit's ports against the estimate of its
+insertion delay (section 2.2). The timing script of the routed unit then
+reads the smallest and largest network latency of ``clk`` at each corner from
+the timer's clock latency report, which it keeps in
+``nyl_route_clock_latency.rpt``, sets the source latency of ``clk_io`` to
+their midpoint and times that corner with it. Setup and hold slack, the
+timing reports and the worst paths of a corner all come from that timing.
+It also times reset assertion from ``rst_n`` to the outputs of the block
+that the unit holds, with the clear arcs of the flops (section 2.3). The
+results go into two sections of the summary, described in the table below,
+which the check requires on every routed design and parses strictly.
+
+=========  ============================================  ============================================
+Section    Contents, per corner                          The check fails when
+=========  ============================================  ============================================
+``clock``  The estimate, the tree's minimum, maximum     The section is missing, or the figure used
+           and midpoint, and the figure used for         is not the midpoint of the measured minimum
+           ``clk_io``                                    and maximum
+``reset``  The worst setup and hold slack from           A figure is negative, no path is found in a
+           ``rst_n`` to the block's outputs, their       unit that holds such an output, another
+           count, and the count of other outputs that    output is reached, or a unit with none of
+           ``rst_n`` reaches on a timed path, or         them does not state ``none``
+           ``none`` for a unit with none of them
+=========  ============================================  ============================================
+
+Neither section is written after synthesis, where the clock is ideal, and
+the check states that the ports were timed against the estimate.
+
+These parts of the route stage have not yet run on a routed design. They
+were run on the synthesized ``nyl_jobq``, ``nyl_term`` and ``nyl_trk_top``,
+loaded in place of the routed design, with network delays assigned to the
+clock pins (100 ps to 200 ps at WC, 60 ps to 120 ps at BC) and, in some runs,
+to the pins of the reset net. This exercised the reading of the latency
+report, the timing of each corner against its midpoint, the reset section
+with and without the block's outputs, and the check of both sections, which
+also failed as it should on summaries edited to break each rule and on a run
+with the false paths from ``rst_n`` removed. Parasitic extraction and a
+real clock tree were not exercised.
 
 The clock tree of a unit with macros is built without the macros as
 obstructions (``-no_obstruction_aware``), and its buffers are then legalized
@@ -212,9 +383,11 @@ by detailed placement. With the macros as obstructions, the branch buffers of
 wires of up to 100 um to the leaf buffers. Before hold repair that tree
 spanned 248 ps to 634 ps at BC (386 ps of skew), and hold repair stopped at
 its buffer limit. Built without the obstructions, the tree spans 220 ps to
-327 ps at BC, and the unit's ports are timed against 260 ps.
+327 ps at BC, and the unit's estimate is 260 ps.
 
-The layout results are given in the table below. Slacks are from the routed
+Every layout below was made under the earlier constraints (section 2) and
+none has been made under the current ones, so every unit must be laid out
+again. The layout results are given in the table below. Slacks are from the routed
 design with extracted parasitics unless a stage is named. Each figure was
 measured by ``make pnr-U`` for its unit ``U``, on the sources given in the
 text.
@@ -263,7 +436,7 @@ synthesis had already dropped). Its first detailed routing pass ended with
 2,038 violations after 51 minutes, the first optimization pass left 227 and
 the later passes none, and the router peaked at 8.7 GB. The tree reaches the
 macros and flops from 103.8 ps to 198.6 ps at WC, against the 200 ps that the
-ports are timed with. The worst setup path runs from the read tile select
+ports were timed with. The worst setup path runs from the read tile select
 flop of a bank slice through the parity check to ``banks_core_rd_perr``, and
 the worst hold path at BC from a flop straight to an output port. The two
 earlier attempts were stopped by the kernel for want of memory while other
@@ -290,8 +463,8 @@ output port (``jobq_code_hdr``, ``jobq_abort``, ``pready``, ``prdata``,
 ``irq``), because its tree reaches the flops from about 110 ps to 120 ps at
 BC, 60 ps earlier than the 180 ps that the ports were timed against. Timed
 again with 120 ps, the same routed design holds with +14.0 ps at WC and
-+37.2 ps at BC, with its setup slack unchanged, so the constraint file now
-takes 120 ps for the unit. ``make pnr-nyl_jobq`` with that figure, on commit
++37.2 ps at BC, with its setup slack unchanged, so the unit's estimate in
+the constraint file is 120 ps. ``make pnr-nyl_jobq`` with that figure, on commit
 ``a7933fd`` (the fourth attempt, again the only layout on the machine, on
 six threads), passed: 27,060 cells and 3,523.7 um2 after routing, in
 4,524 s of flow time, with the router at 9.2 GB at its peak. Its first
@@ -653,20 +826,19 @@ Interrupt          ``irq`` out                              Driven from a flop
 =================  =======================================  ============================================
 
 No output depends on an input in the same cycle (the timer finds no path
-from an input to an output), and every port group meets its budget with
-margin (section 6.2), so the budgets of the decoder apply unchanged.
+from an input to an output), so the engine takes the default budget of
+section 2.1 at every port.
 ``lkp_ready`` is the one output that is not a flop output. It is formed from
 the estimator's and the APB read requests of the table's read port, which
 leave flops. ``pprot`` is ignored and reaches no cell.
 
 The top of the engine holds its own reset synchronizer, so ``rst_n`` of
-``nyl_trk_top`` takes the same false path as ``rst_n`` of ``nyl_top``, for
-the same reason. It is the engine's only timing exception. The virtual clock
-takes 150 ps of insertion delay. The engine has not been laid out, so the
-figure is scaled from its size (about 7,000 flops on a 143 um die) between
-the measured tree of ``nyl_ingest`` and the figure of ``nyl_jobq``. Before the
-clock tree both clocks carry the same latency, so the synthesis figures
-below do not depend on it.
+``nyl_trk_top`` takes the reset constraints of ``nyl_top`` (section 2.3).
+The estimate of its clock tree insertion delay is 150 ps. The engine has not
+been laid out, so the figure is scaled from its size (about 7,000 flops on a
+143 um die) between the measured tree of ``nyl_ingest`` and the figure of
+``nyl_jobq``. Before the clock tree both clocks carry the estimate, so the
+synthesis figures below do not depend on it.
 
 6.2 Synthesis
 -------------
@@ -675,7 +847,9 @@ below do not depend on it.
 before placement, with the clock ideal and no wire load. The results are
 given in the table below, for the first sources (commit ``1f414b6``) and for
 the sources after the estimator was made serial and the input unit counts
-each plane as it arrives (commit ``aeea192``).
+each plane as it arrives (commit ``aeea192``). Both runs came before the
+current constraints, under which the engine's figures are those of section
+2.1.
 
 =========================================  ==========================  ==========================
 Figure                                     ``1f414b6``                 ``aeea192``

@@ -201,9 +201,11 @@ RTL matches the model bit for bit, including the three write counters, in the
 `early_decision` and `throughput` tests of `make test`.
 
 The implementation figures below are at one clock of 2,604 ps. Full-size
-synthesis is timed on the netlist before placement. The layout runs take one
-unit each, because the reduced top (about 94,000 cells) is over the 40,000
-cells that one run may take. `doc/implementation.rst` gives the details.
+synthesis is timed on the netlist before placement. The full-size synthesis
+and layout figures were measured under earlier port constraints (see the
+known issues). The layout runs take one unit each, because the reduced top
+(about 94,000 cells) is over the 40,000 cells that one run may take.
+`doc/implementation.rst` gives the details.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
@@ -313,7 +315,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Seven of the eight units pass: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table`, `nyl_banks` and, in its fourth attempt, `nyl_jobq`. Its third attempt had routed clean but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps at BC. The constraint file now takes 120 ps for the unit. Its routing violations after the first pass sat spread over the core, not at the die edge, and the later passes removed them, so its RTL was not changed. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it has not been run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
+| Layout incomplete: `make pnr` fails | Every passing unit layout was made under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed). None has been made under the current constraints (`doc/implementation.rst`, section 2), so every unit must be laid out again. Under the earlier constraints seven of the eight units passed: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table`, `nyl_banks` and, in its fourth attempt, `nyl_jobq`. Its third attempt had routed clean but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps at BC. The unit's estimate in the constraint file is now 120 ps. Its routing violations after the first pass sat spread over the core, not at the die edge, and the later passes removed them, so its RTL was not changed. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it has not been run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 22 cannot run on a netlist, because 15 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds, measured from the core taking the codeword to the visible completion record. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
