@@ -928,7 +928,13 @@ checks of section 2 run in every test and are named by their check name.
      - Checked inside the design by the checker assertion
        ``a_frozen_decision_kept`` of ``nyl_cnu``, which the testbench
        compiles in, and indirectly by outputs and write counts equal to
-       the model's. No port shows a frozen bit
+       the model's. No port shows a frozen bit. The checker counts the
+       reads of each column not yet retired and checks a write to a column
+       with exactly one against the word that read returned. A column read
+       twice before its write, which only a row that repeats it gives, is
+       not checked. The flush at the end of every decode drops the reads
+       of a partly read layer and clears the counts, and
+       ``a_reads_balanced`` fails a retire of a column with no read counted
    * - Invariant, every job completes exactly once and in order
      - Order check of every run; ``full_queues``, ``abort_traffic``
      - Each record carries the oldest outstanding tag, and none is left

@@ -251,8 +251,15 @@ module nyl_cnu_checker
     assign read_s1   = valid_s1 && !void_s1;
     assign retire_w5 = valid_w5 && !void_w5;
 
+    // The flush drops the reads of a partly read layer from the Q FIFO without
+    // a retire, so the counts are cleared with it, as in the scoreboard. The
+    // pipeline is quiet at the flush, so no read or retire is lost.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        for (int unsigned column = 0; column < MaxCols; column++) begin
+          reads_q[column] <= '0;
+        end
+      end else if (sched_cnu_flush) begin
         for (int unsigned column = 0; column < MaxCols; column++) begin
           reads_q[column] <= '0;
         end
