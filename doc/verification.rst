@@ -1138,9 +1138,9 @@ a frame held, a queue full) and fails on the watchdog when it is not reached.
 -----------------
 
 Code coverage of the RTL is measured with Verilator's line and branch points
-(``--coverage-line``), and the cover points of the testbench are counted with
-``--coverage-user``. The three top-level configurations and the ``nyl_cnu``
-and ``nyl_sched`` unit testbenches are always built with this
+(``--coverage-line``), and the cover points of the testbench and the checkers
+are counted with ``--coverage-user``. The three top-level configurations and
+the ``nyl_cnu`` and ``nyl_sched`` unit testbenches are always built with this
 instrumentation as well as with their assertions, so the runs of ``make
 test`` are also the coverage runs. Every run of ``dv/tests/ci.list`` leaves a
 data file beside its log, and the unit tests leave one per seed. ``make
@@ -1148,8 +1148,9 @@ coverage`` merges these files with ``verilator_coverage`` and reports the
 figures per RTL file. The rules are kept in ``dv/coverage``.
 
 Every file in ``rtl`` is counted except the bound checkers
-(``*_checker.sv``). The points of the checkers, the testbenches and the model
-are switched off at build time by ``dv/coverage/nyl_cover.vlt``. A point is
+(``*_checker.sv``). The line and branch points of the checkers, the
+testbenches and the model are switched off at build time by
+``dv/coverage/nyl_cover.vlt``, which leaves their cover points. A point is
 named by its file, line, column and kind, and it is hit when any instance in
 any build or run hit it, so a branch that depends on a build option is
 covered by the build that has the option.
@@ -1177,9 +1178,10 @@ The target is at least 90 % of the line points and 90 % of the branch points
 of all counted files together. ``make coverage`` fails below either figure,
 when a run or unit test fails or leaves no data file, when a data line cannot
 be parsed, when a file with processes has no points, when an exclusion does
-not name exactly one source line, and when a cover point of the testbench is
-not hit. A run listed as known in ``dv/tests/ci.list`` is left out, because
-the data of a failing run is not counted, and the report names it.
+not name exactly one source line, when a cover point of the testbench or of
+a checker is not hit, and when a checker leaves fewer points than it has
+cover properties. A run listed as known in ``dv/tests/ci.list`` is left out,
+because the data of a failing run is not counted, and the report names it.
 
 4.2 Exclusions
 --------------
@@ -1262,6 +1264,35 @@ Cover point                Bins                                                 
 ``refreeze_c``                                                                   builds)
 =========================  ====================================================  =================================================
 
+The checkers of ``rtl/nyl_checkers.f`` carry the cover points given in the
+table below. They are counted like those of ``nyl_tb_cover``, from the
+top-level runs and the unit tests together, and every one must be hit. The
+last column names a test of ``dv/tests/ci.list`` that hits the point.
+
+================================  ==========================  ====================================================  ======================
+Cover point                       Checker                     Event                                                 Test
+================================  ==========================  ====================================================  ======================
+``c_both_busy``                   ``nyl_banks_checker``       Bank 0 DECODING while bank 1 is LOADING or READY      ``reduced_smoke``
+``c_token_passthrough``           ``nyl_banks_checker``       Token taken by the core while a bank is LOADING       ``reduced_smoke``
+``c_clear_ends``                  ``nyl_code_table_checker``  End of the code table clearing after reset            ``reduced_smoke``
+``c_freeze``                      ``nyl_edec_checker``        A lane frozen in the write pass                       ``early_decision``
+``c_release``                     ``nyl_edec_checker``        A frozen lane released by a failed check              ``early_decision``
+``c_held_sign_skipped``           ``nyl_edec_checker``        A sign write left out for a held lane                 ``early_decision``
+``c_back_to_back``                ``nyl_ingest_checker``      First beat of a frame taken in the cycle after a      ``queues``
+                                                              TLAST beat, taking its job
+``c_load_during_walk``            ``nyl_ingest_checker``      Bank write of a loading frame while the syndrome      ``reduced_smoke``
+                                                              walk runs
+``c_close_beat``                  ``nyl_out_checker``         Closing beat of an early-closed frame                 ``abort_output``
+``c_stream_stall``                ``nyl_out_checker``         Output beat held by ``m_axis_tready`` low             ``reduced_smoke``
+``c_cpl_stall``                   ``nyl_out_checker``         Completion record held by the job queue               ``queues``
+``c_late_abort``                  ``nyl_out_checker``         Record pushed with its late-abort flag                ``abort_boundary``
+``c_pass``                        ``nyl_out_checker``         Output beat with the pass flag                        ``reduced_smoke``
+``c_frozen_checked_after_flush``  ``nyl_cnu_checker``         Write checked by ``a_frozen_decision_kept`` whose     ``abort_repeat``
+                                                              mask holds a lane that was frozen when read, after
+                                                              a flush that dropped counted reads (early-decision
+                                                              builds)
+================================  ==========================  ====================================================  ======================
+
 4.4 Running coverage
 --------------------
 
@@ -1303,7 +1334,11 @@ of ``dv/tests/ci.list`` and the unit tests. Only the files of the decoder's
 file list (``rtl/nyl.f``) are counted. Both figures are above the 90 %
 target, and all 69 cover points of the testbench were hit. The points not
 hit are the saturation arms of the ``nyl_cnu_read`` and ``nyl_cnu_write``
-adders and the ``return`` arms of ``nyl_sched`` described in 4.1.
+adders and the ``return`` arms of ``nyl_sched`` described in 4.1. The cover
+points of the checkers were not counted in that run, and ``make coverage``
+has not been run with them yet. The 46 reduced runs of the CI list hit every
+one of them, ``c_frozen_checked_after_flush`` in ``code_limits`` and
+``repeat_columns``.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded

@@ -269,10 +269,12 @@ module nyl_ingest_checker
   else $error("first beat of the waiting job did not take it");
 
   // Back-to-back frames, the second loading with no idle cycle
+  c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     beat_handshake && s_axis_tlast ##1 beat_handshake && ingest_jobq_job_ready);
 
   // The same with a frame of the other bank loading while the walk runs
+  c_load_during_walk :
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     walk_state_q == WalkRun && ingest_banks_wr_en);
 

@@ -31,7 +31,8 @@ COV_DATA += $(COV_TOP)
 
 # make coverage reuses the data of the last make test. Missing or stale data
 # is made by the same targets that make test runs. The builds name sources
-# relative to ROOT, so the annotation and the report run from there.
+# relative to ROOT, so the annotation and the report run from there. The cover
+# points of the checkers in rtl/nyl_checkers.f count beside the testbench's.
 coverage: $$(COV_DATA) coverage-trk
 	mkdir -p $(COV_DIR)
 	for data in $(COV_DATA); do \
@@ -42,7 +43,8 @@ coverage: $$(COV_DATA) coverage-trk
 	cd $(ROOT) && verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat \
 	  > /dev/null
 	cd $(ROOT) && $(COV_REPORT) --root $(ROOT) --data $(COV_DIR)/merged.dat \
-	  --exclusions $(COV_HERE)/exclusions --file-list $(ROOT)/rtl/nyl.f --min-lines $(COV_MIN) --min-branches $(COV_MIN) \
+	  --exclusions $(COV_HERE)/exclusions --file-list $(ROOT)/rtl/nyl.f \
+	  --checker-list $(ROOT)/rtl/nyl_checkers.f --min-lines $(COV_MIN) --min-branches $(COV_MIN) \
 	  $(foreach run,$(COV_KNOWN),--left-out $(run)) | tee $(COV_DIR)/report.txt
 
 # A run's data is written before the list ends, so it is never newer than
