@@ -1335,10 +1335,15 @@ file list (``rtl/nyl.f``) are counted. Both figures are above the 90 %
 target, and all 69 cover points of the testbench were hit. The points not
 hit are the saturation arms of the ``nyl_cnu_read`` and ``nyl_cnu_write``
 adders and the ``return`` arms of ``nyl_sched`` described in 4.1. The cover
-points of the checkers were not counted in that run, and ``make coverage``
-has not been run with them yet. The 46 reduced runs of the CI list hit every
-one of them, ``c_frozen_checked_after_flush`` in ``code_limits`` and
-``repeat_columns``.
+points of the checkers were not counted in that run. On commit ``3a8f42f``,
+the report script, run with the decoder's arguments of ``make coverage`` over
+the data of every run of the CI list and of the unit tests, gave the same
+line and branch figures and all 83 cover points hit, 69 of the testbench and
+14 of the checkers. There
+``c_frozen_checked_after_flush`` was hit by ``early_decision`` (default),
+``code_limits`` (reduced), ``repeat_columns`` (default and reduced) and the
+``nyl_cnu`` unit test. The tracking engine's half of ``make coverage`` was
+not run on that commit.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded

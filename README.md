@@ -190,8 +190,8 @@ target that measured it.
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
 | Three-plane soft read, SNR at a frame error rate of 10^-2 (2,000 codewords a point, limit 20): fixed-point model 6.273 dB, floating-point sum-product 6.207 dB | 0.066 dB gap | at most 0.25 dB | `make fer` |
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
-| RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919), 69 of 69 cover points | at least 90 % each | `make coverage` |
-| Test plan cover points hit | 69 of 69 | all | `make coverage` |
+| RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919), 83 of 83 cover points | at least 90 % each | `make coverage` |
+| Test plan cover points hit, testbench and checkers | 83 of 83 (69 and 14) | all | `make coverage` |
 | RTL line and branch coverage of the tracking engine over the tests of `make test-trk`, checkers excluded, commit `f611cb1` | 99.7 % of lines (314/315), 99.6 % of branches (447/449), 32 of 32 cover points of its testbench and checkers | at least 90 % each, every cover point | `make coverage` (`make coverage-trk`) |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
 | Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
