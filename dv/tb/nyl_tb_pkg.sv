@@ -1764,6 +1764,7 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(copy_a_shift,   test_copy_a_shift(env))
   `NYL_TEST_RUNNER(parity_close_abort, test_parity_close_abort(env))
   `NYL_TEST_RUNNER(parity_drop_abort,  test_parity_drop_abort(env))
+  `NYL_TEST_RUNNER(abort_repeat,   test_abort_repeat(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1851,6 +1852,7 @@ package nyl_tb_pkg;
       "copy_a_shift":   nyl_run_copy_a_shift::run(env);
       "parity_close_abort": nyl_run_parity_close_abort::run(env);
       "parity_drop_abort":  nyl_run_parity_drop_abort::run(env);
+      "abort_repeat":   nyl_run_abort_repeat::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

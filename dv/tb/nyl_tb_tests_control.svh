@@ -1264,3 +1264,133 @@ task automatic test_queue_traffic(nyl_env env);
   env.board.polling = 1'b1;
   good_jobs(env, 2, "after queue pressure");
 endtask
+
+// =============================================================================
+// abort_repeat
+// =============================================================================
+
+localparam int RepeatRounds = 160;
+localparam int RepeatLimit = 10;
+localparam int RepeatStep = 23;
+localparam int RepeatThresholds[2][NumThresholds] = '{'{6, 8, 10, 12}, '{12, 20, 28, 36}};
+
+typedef enum int {
+  RepeatAbort,
+  RepeatConverge,
+  RepeatLimitStop
+} nyl_repeat_e;
+
+// Early-decision job on slot 0 with the model outcome a round needs. An abort
+// round takes a job that runs to its limit, so it is still decoding at every
+// abort point. A convergence round asks for the layer given.
+function automatic nyl_job stop_round_job(nyl_env env, nyl_repeat_e kind, int round, int layer);
+  nyl_job job;
+  string name;
+  real rate;
+  name = env.main_code_name();
+  rate = (kind == RepeatConverge) ? error_rate(name, RateMid) : 3.0 * error_rate(name, RateHigh);
+  for (int tries = 0; tries < 60; tries++) begin
+    job = env.new_job(0);
+    job.cfg.limit = RepeatLimit;
+    job.cfg.ed_enable = 1'b1;
+    job.cfg.threshold = RepeatThresholds[round%2];
+    job.label = $sformatf("round %0d, %s", round, kind.name());
+    env.add_noise(job, rate);
+    env.predict(job);
+    if (kind != RepeatConverge && job.result.status == DecLimit) return job;
+    if (kind == RepeatConverge && job.result.status == DecSuccess &&
+        job.result.iterations >= 2 && (stop_layer(job) == layer || tries >= 40))
+      return job;
+  end
+  fail($sformatf("round %0d: no %s job found, last %s", round, kind.name(),
+                 job.result.describe()));
+  return job;
+endfunction
+
+// Job on the narrow code of slot 1 with up to two bit errors
+function automatic nyl_job narrow_round_job(nyl_env env, int round);
+  nyl_job job;
+  job = env.new_job(1);
+  job.cfg.limit = RepeatLimit;
+  job.cfg.ed_enable = 1'b1;
+  job.cfg.threshold = RepeatThresholds[round%2];
+  job.label = $sformatf("round %0d, narrow code", round);
+  env.add_flips(job, int'(env.random.next() % 3));
+  env.predict(job);
+  return job;
+endfunction
+
+// Every round decodes one early-decision job of the main code and stops it,
+// then one job of the narrow code. Three rounds in four abort the first job
+// while it decodes, with the access cycle stepped through two iteration
+// lengths from one iteration length after the frame's TLAST beat. The fourth
+// ends it by convergence or by its limit. Each stop flushes the layer that
+// the core had started to read.
+task automatic test_abort_repeat(nyl_env env);
+  nyl_code main;
+  int length;
+  int counts[3];
+  counts = '{0, 0, 0};
+  if (!env.ed_built) begin
+    fail("abort_repeat needs a build with early decision");
+    return;
+  end
+  main = env.code(env.main_code_name());
+  env.load_code(0, main);
+  env.load_code(1, narrow_code(env, 4, (env.lanes > CrcBits) ? 1 : 2, "narrow"));
+  length = main.iteration_length;
+  full_rate(env);
+
+  for (int round = 0; round < env.count(RepeatRounds); round++) begin
+    nyl_repeat_e kind;
+    nyl_job job;
+    nyl_job narrow;
+    longint core_take;
+    longint out_take;
+    int delay;
+    if (round % 4 != 3) kind = RepeatAbort;
+    else kind = (round % 8 == 3) ? RepeatConverge : RepeatLimitStop;
+    counts[kind]++;
+    job = stop_round_job(env, kind, round, counts[RepeatConverge] % main.rows);
+    note($sformatf("round %0d: %s, last layer %0d, model %s", round, kind.name(), stop_layer(job),
+                   job.result.describe()));
+
+    env.submit(job);
+    env.send(job);
+    if (kind == RepeatAbort) begin
+      // The poller is parked, so the ABORT write waits for no other transfer
+      delay = length + (counts[RepeatAbort] * RepeatStep) % (2 * length);
+      job.expect_kind = ExpectAborted;
+      wait_frame_done(env, job.in_frame);
+      env.board.stop();
+      while (cycle + 3 < job.in_frame.last_cycle + longint'(delay)) @(posedge env.ctrl.clk);
+      env.abort(job.cfg.tag);
+      job.abort_cycle = longint'(env.abort_cycle);
+      env.board.polling = 1'b1;
+    end
+    while (!job.completed) @(posedge env.ctrl.clk);
+
+    core_take = env.probe.core_take[job.cfg.tag];
+    out_take  = env.probe.out_take[job.cfg.tag];
+    if (kind == RepeatAbort) begin
+      note($sformatf("round %0d: ABORT access %0d cycles after TLAST, %0d after the core take",
+                     round, job.abort_cycle - longint'(job.in_frame.last_cycle),
+                     job.abort_cycle - core_take));
+      if (core_take < longint'(job.submit_cycle) || core_take >= job.abort_cycle ||
+          out_take <= job.abort_cycle)
+        fail($sformatf("round %0d: ABORT access cycle %0d outside the decode, core take %0d, %s",
+                       round, job.abort_cycle, core_take,
+                       $sformatf("output take %0d", out_take)));
+    end
+
+    narrow = narrow_round_job(env, round);
+    env.submit(narrow);
+    env.send(narrow);
+    env.wait_idle($sformatf("round %0d", round));
+  end
+
+  $display("COVER abort_repeat_aborts %0d", counts[RepeatAbort]);
+  $display("COVER abort_repeat_converged %0d", counts[RepeatConverge]);
+  $display("COVER abort_repeat_limits %0d", counts[RepeatLimitStop]);
+  env.check_errors("abort repeat");
+endtask
