@@ -825,6 +825,30 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        no 8-bit shift reaches Z.
      - Interface specification, section 4.6; design review case 21
      - reduced
+   * - ``abort_repeat``
+     - The main code is loaded in slot 0 and a code of four block rows with
+       the fewest information columns the build takes (one, or two at
+       Z = 32) in slot 1. Each of 160 rounds sends an early-decision
+       hard-read job of the main code at full rate, with limit 10 and low
+       thresholds (6, 8, 10, 12 and 12, 20, 28, 36 in turn) that freeze
+       bits from the first iteration, and stops it. Once its record is in,
+       a job of the four-row code with up to two bit errors is decoded. In
+       three rounds of four the first job is one the model runs to its
+       limit, and it is aborted while it decodes. The access cycle of the
+       ``ABORT`` steps by 23 cycles through two iteration lengths, starting
+       one iteration length after the TLAST beat, and must fall after the
+       core takes the job and before it hands the job on. The job must end
+       ABORTED with no frame. In the other rounds the first job ends by
+       convergence, at a layer that moves from round to round, or by its
+       limit. Every stop flushes a layer that the core had begun to read,
+       and every record and frame matches the model. Before the check node
+       checker cleared its read counts at the flush, ``a_reads_balanced``
+       stopped this test in round 94 (seed 126) and round 87 (seed 127) of
+       the reduced build and in round 90 of the default build (seed 128).
+     - Stops of every kind repeated on one code with frozen lanes;
+       interface specification, section 6.4;
+       ``c_frozen_checked_after_flush``
+     - reduced
 
 3.1 Fault hooks
 ---------------
@@ -924,7 +948,7 @@ checks of section 2 run in every test and are named by their check name.
        passed on a broken table
    * - Invariant, a frozen bit's decision never changes while frozen
      - Every run of an early-decision build (``early_decision``,
-       ``soft``, ``code_limits``)
+       ``soft``, ``code_limits``, ``abort_repeat``)
      - Checked inside the design by the checker assertion
        ``a_frozen_decision_kept`` of ``nyl_cnu``, which the testbench
        compiles in, and indirectly by outputs and write counts equal to
@@ -1338,7 +1362,8 @@ adders and the ``return`` arms of ``nyl_sched`` described in 4.1. The cover
 points of the checkers were not counted in that run, and ``make coverage``
 has not been run with them yet. The 46 reduced runs of the CI list hit every
 one of them, ``c_frozen_checked_after_flush`` in ``code_limits`` and
-``repeat_columns``.
+``repeat_columns``. The two runs of ``abort_repeat`` in the list hit it
+14,251 and 10,273 times.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded
