@@ -515,3 +515,87 @@ and the estimate, convergence of the hard-read update at gain shift 1 and its
 noise, 16-bit counts, the plane decoding of every level, 1/16-step logarithm
 tables, the lookup stall bounds, the record latency of full pages, the cell
 estimate and the two-macro context table.
+
+6. Review of stops, engine input timing, port budgets and reset
+===============================================================
+
+The cases below came from a reading of the checkers, the engine's input
+timing and the implementation constraints against the requirements, after
+the units had been laid out. Each was shown with a failing case. The fixes
+are in the checkers, the engine's input unit, the constraint file and the
+layout check, and the rule on reset is in both interface specifications.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - Jobs of an early-decision code are aborted in DECODING again and
+       again. Every stop ends in the scheduler's flush, which drops the
+       reads of a partly read layer without a retire, and the checker's
+       per-column read counts kept them. A count wrapped after 64 such
+       leaks and ``a_reads_balanced`` fired on legal input, and long before
+       that ``a_frozen_decision_kept``, which checks a column counted
+       exactly once, skipped every column with a count left behind.
+     - medium
+     - The checker clears its counts on the flush, which comes only when
+       the pipeline is quiet. The other checkers' state was read for the
+       same leak and already cleared on the flush or at the next job's
+       start. A cover point shows the frozen check on a written column
+       after a flush that dropped reads.
+     - ``abort_repeat`` (160 rounds of aborts, convergence and limit in
+       mid-layer, failing at round 87 to 94 before the fix);
+       ``c_frozen_checked_after_flush`` in ``make coverage``
+   * - 29
+     - Every unit port took 30 % of the period for the far side, so a unit
+       could spend 1,822.8 ps from a flop to an output and its neighbour
+       another 1,822.8 ps from that input to a flop, and paths that pass
+       combinationally through ``nyl_jobq``, ``nyl_ingest``, ``nyl_out``,
+       ``nyl_cnu`` and ``nyl_sched`` were counted twice. Each unit was timed
+       against a clock latency chosen to make it pass.
+     - high
+     - One arrival budget per net, taken by both ends (output maximum
+       P - a, input maximum a + W), a table for the nets that pass through
+       a unit, output and input hold of 40 ps, and ports timed after
+       routing against the midpoint of the design's own tree at each
+       corner (Nylon-LDPC Implementation on ASAP7, section 2).
+     - Range and composition checks of the constraint file in every flow
+       run; ``make pnr-U`` with its clock section
+   * - 30
+     - ``rst_n`` falls a fraction into a cycle, and the synchronizer's
+       clear takes ``pready``, ``s_axis_tready``, ``m_axis_tvalid`` and
+       ``irq`` (and the engine's lookup outputs) low at that moment. A
+       peer's flop near its edge can go metastable. ``rst_n`` was a false
+       path, so nothing bounded it.
+     - medium
+     - While peers run, ``rst_n`` is asserted from a flop on ``clk`` within
+       0.10 P of the edge. The path through the synchronizer's clear and
+       the reset tree to the block's outputs is timed through the clear
+       arcs on the routed design, and a unit's reset input takes 0.30 P.
+     - Reset section of the layout check in ``make pnr-U`` and ``make
+       pnr-trk``
+   * - 31
+     - A block row repeats a column. An earlier edge freezes a bit, and a
+       later edge of the same layer, which read it unfrozen, writes it with
+       a failed check. The algorithm's pseudo-code kept the bit frozen while
+       the design releases it, so the model and the pseudo-code gave
+       different iteration counts.
+     - low
+     - Text only. A bit reached by several edges keeps the posterior and
+       frozen bit of its last write, as the design and the model do.
+     - ``repeat_columns``
+   * - T10
+     - Four 16-column frames of 1, 3, 1 and 1 planes are sent back to back.
+       The estimator works 43 cycles on the three-plane page, and the input
+       unit held one ended page in its count registers, so the fourth frame
+       waited 14 cycles after the TLAST beat of the third.
+     - medium
+     - A page register again holds the ended page, so the next frame of 16
+       columns or more is counted while one page waits for the estimator.
+     - ``throughput_mix`` (every pair and triple of plane counts, 17 to 40
+       columns and a random sequence, back to back)
