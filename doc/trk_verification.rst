@@ -447,6 +447,15 @@ Test                Checks                                                      
                     estimator's cycles per job
 ``throughput``      Frames of 16 to 48 columns back to back, at most two cycles lost
                     at each boundary
+``throughput_mix``  Frames of 16 columns back to back in every ordered pair and
+                    triple of plane counts from an idle engine, all triples in one
+                    stream at 16 and at 17 to 40 columns, and a random stream of 200
+                    frames, after the frames of 1, 3, 1 and 1 planes on one context.
+                    Jobs are submitted ahead and records popped, so the completion
+                    queue never fills. Every frame is taken at one beat a cycle, no
+                    cycle is lost at any boundary (each loss is reported with its
+                    two frames), and every record is pushed within 100 cycles of
+                    TLAST
 ``latency``         Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, with a
                     read set up exactly 100 cycles after TLAST when the record is
                     late, lookups in every cycle

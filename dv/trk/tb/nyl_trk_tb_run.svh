@@ -41,6 +41,7 @@ task automatic run_test(nyl_trk_env env);
     "write_sweep":   test_write_sweep(env);
     "one_column":    test_one_column(env);
     "throughput":    test_throughput(env);
+    "throughput_mix": test_throughput_mix(env);
     "latency":       test_latency(env);
     "gain_sweep":    test_gain_sweep(env);
     "meet_sweep":    test_meet_sweep(env);

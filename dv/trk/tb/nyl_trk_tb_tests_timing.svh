@@ -96,6 +96,264 @@ task automatic test_throughput(nyl_trk_env env);
 endtask
 
 // =============================================================================
+// Back-to-back frames of mixed plane counts
+// =============================================================================
+
+// Plane counts of a de Bruijn sequence of order 3 over 1 to 3, with its first
+// two entries repeated at the end, so that every ordered triple, and so every
+// pair, follows back to back exactly once
+localparam int MixOrderPlanes[29] = '{1, 1, 1, 2, 1, 1, 3, 1, 2, 2, 1, 2, 3, 1, 3, 2, 1, 3, 3, 2,
+                                      2, 2, 3, 2, 3, 3, 3, 1, 1};
+
+// A boundary is judged only when the job after it was submitted at least
+// this many cycles before the TLAST beat ahead of it, so that the job is
+// offered when that frame ends
+localparam int MixSubmitLead = 8;
+
+class nyl_trk_mix_result;
+  string name;
+  int boundaries;
+  int lost_boundaries;
+  int worst_lost;
+  string worst_text;
+  int min_lead;
+  int worst_push;
+
+  function new(string group_name);
+    name = group_name;
+    min_lead = -1;
+    worst_lost = 0;
+    worst_push = 0;
+  endfunction
+endclass
+
+// One job per entry, all submitted and sent with the frames back to back.
+// Every job shares the level fields of the first, so only JOB_CFG is written
+// between submits. Unpopped jobs are kept to 8, so that records and
+// outstanding jobs together never fill the completion queue.
+task automatic mix_run(nyl_trk_env env, string label, int planes[$], int cols[$], int ctxs[$],
+                       nyl_trk_mix_result result);
+  nyl_trk_job_t fields;
+  nyl_trk_tb_job items[$];
+  nyl_trk_frame frames[$];
+  longint unsigned queued[$];
+  int next;
+
+  fields = env.random_job(ctxs[0], TrkMaxPlanes, cols[0]);
+  fields.min_err = 8'($urandom_range(1, 4));
+  if (env.word_known[ctxs[0]])
+    fields.read_offset = nyl_trk_round_offset(env.model.words[ctxs[0]].offset);
+
+  // Submit ahead and drain
+  next = 0;
+  while (next < planes.size() || env.jobs.size() != 0) begin
+    if (next < planes.size() && env.jobs.size() < TrkJobDepth) begin
+      nyl_trk_job_t job;
+      nyl_trk_tb_job item;
+      nyl_trk_beat_t beats[$];
+      nyl_trk_frame frame;
+      real drift;
+      job = fields;
+      job.ctx = 8'(ctxs[next]);
+      job.planes = 2'(planes[next]);
+      job.cols = 8'(cols[next]);
+      job.update = $urandom_range(9) != 0;
+      drift = env.random.uniform() * 6.0 - 3.0;
+      env.draw_page(job, real'(int'(job.read_offset)) + drift, 2.0 + env.random.uniform(),
+                    1.5e-2, beats);
+      env.fw.get();
+      if (next == 0) env.stage(job);
+      else env.reg_write(TrkRegJobCfg, {8'h0, job.cols, 3'h0, job.update, 2'h0, job.planes,
+                                        job.ctx});
+      env.submit_staged(job, env.new_tag(), item);
+      env.fw.put();
+      if (item == null) begin
+        fail($sformatf("%s: job %0d refused", label, next));
+        return;
+      end
+      frame = env.frame_for(item, beats);
+      frame.no_gaps = 1'b1;
+      env.source.push(frame);
+      items.push_back(item);
+      frames.push_back(frame);
+      queued.push_back(cycle);
+      next++;
+    end else begin
+      bit popped;
+      nyl_trk_cpl_t got;
+      env.pop_record(popped, got);
+      if (!popped) env.wait_cycles(1);
+    end
+  end
+
+  // Every frame taken at one beat a cycle
+  foreach (frames[index])
+  if (frames[index].last_cycle - frames[index].first_cycle + 1 != frames[index].beats.size())
+    fail($sformatf("%s: frame %0d of tag %0d took %0d cycles for %0d beats", label, index,
+                   items[index].job.tag, frames[index].last_cycle - frames[index].first_cycle + 1,
+                   frames[index].beats.size()));
+
+  // Cycles lost at each boundary
+  for (int index = 1; index < frames.size(); index++) begin
+    int lost;
+    int lead;
+    string text;
+    lead = int'(frames[index-1].last_cycle) - int'(items[index].submit_cycle);
+    if (queued[index] >= frames[index-1].last_cycle || lead < MixSubmitLead) begin
+      fail($sformatf("%s: tag %0d was submitted in cycle %0d and queued in cycle %0d, too late for the TLAST before it in cycle %0d, so its boundary cannot be judged",
+                     label, items[index].job.tag, items[index].submit_cycle, queued[index],
+                     frames[index-1].last_cycle));
+      continue;
+    end
+    if (result.min_lead < 0 || lead < result.min_lead) result.min_lead = lead;
+    lost = int'(frames[index].first_cycle - frames[index-1].last_cycle) - 1;
+    result.boundaries++;
+    if (lost == 0) continue;
+    text = $sformatf("%s frames %0d and %0d: TLAST of tag %0d (ctx %0d, %0d planes, %0d columns) in cycle %0d, first beat of tag %0d (ctx %0d, %0d planes, %0d columns) in cycle %0d, %0d cycles with s_axis_tready low",
+                     label, index - 1, index, items[index-1].job.tag, items[index-1].job.ctx,
+                     items[index-1].job.planes, items[index-1].job.cols,
+                     frames[index-1].last_cycle, items[index].job.tag, items[index].job.ctx,
+                     items[index].job.planes, items[index].job.cols, frames[index].first_cycle,
+                     lost);
+    if (index >= 2)
+      text = {text, $sformatf(", behind a frame of %0d planes and %0d columns",
+                              items[index-2].job.planes, items[index-2].job.cols)};
+    note({"lost: ", text});
+    result.lost_boundaries++;
+    if (lost > result.worst_lost) begin
+      result.worst_lost = lost;
+      result.worst_text = text;
+    end
+  end
+
+`ifndef NYL_NETLIST
+  // Record push from the TLAST beat, taken at the estimator's hand-over
+  foreach (items[index]) begin
+    int push;
+    push = int'(items[index].push_cycle) - int'(frames[index].last_cycle);
+    if (push > result.worst_push) result.worst_push = push;
+  end
+`endif
+endtask
+
+task automatic mix_report(nyl_trk_mix_result result);
+  note($sformatf("%s: %0d boundaries, %0d with cycles lost, worst %0d, submits at least %0d cycles ahead, records pushed at most %0d cycles after TLAST",
+                 result.name, result.boundaries, result.lost_boundaries, result.worst_lost,
+                 result.min_lead, result.worst_push));
+  if (result.lost_boundaries != 0)
+    fail($sformatf("%s: cycles lost at %0d of %0d boundaries, worst %0d cycles at %s", result.name,
+                   result.lost_boundaries, result.boundaries, result.worst_lost,
+                   result.worst_text));
+endtask
+
+// Frames of 16 columns or more sent back to back lose no cycle, whatever the
+// plane counts of the frames before them
+task automatic test_throughput_mix(nyl_trk_env env);
+  nyl_trk_mix_result results[$];
+  nyl_trk_mix_result result;
+  int planes[$];
+  int cols[$];
+  int ctxs[$];
+  bit seen[27];
+  int worst;
+  int worst_push;
+  int lost_boundaries;
+
+  init_contexts(env, 0, 3);
+  lookups_on(30, 0, 3);
+  env.source.gap_percent = 0;
+  env.apb.idle_max = 0;
+
+  // Four frames on one context with one, three, one and one planes
+  result = new("one context, 1 3 1 1");
+  planes = {1, 3, 1, 1};
+  cols = {16, 16, 16, 16};
+  ctxs = {1, 1, 1, 1};
+  mix_run(env, "1 3 1 1", planes, cols, ctxs, result);
+  results.push_back(result);
+
+  // Every ordered pair and triple, each from an idle engine
+  result = new("pairs and triples from idle");
+  for (int length = 2; length <= 3; length++) begin
+    for (int code = 0; code < ((length == 2) ? 9 : 27); code++) begin
+      string label;
+      planes.delete();
+      cols.delete();
+      ctxs.delete();
+      label = "";
+      for (int place = length - 1; place >= 0; place--) begin
+        int count;
+        count = 1 + (code / ((place == 2) ? 9 : (place == 1) ? 3 : 1)) % 3;
+        planes.push_back(count);
+        cols.push_back(16);
+        ctxs.push_back($urandom_range(0, 3));
+        label = {label, (label.len() != 0) ? " " : "", $sformatf("%0d", count)};
+      end
+      mix_run(env, label, planes, cols, ctxs, result);
+    end
+  end
+  results.push_back(result);
+
+  // Every triple in one stream, at 16 columns, then at 17 to 40
+  for (int wide = 0; wide < 2; wide++) begin
+    result = new(wide ? "triples in one stream, 17 to 40 columns" :
+                        "triples in one stream, 16 columns");
+    planes.delete();
+    cols.delete();
+    ctxs.delete();
+    foreach (MixOrderPlanes[index]) begin
+      planes.push_back(MixOrderPlanes[index]);
+      cols.push_back(wide ? $urandom_range(17, 40) : 16);
+      ctxs.push_back($urandom_range(0, 3));
+    end
+    foreach (seen[index]) seen[index] = 1'b0;
+    for (int index = 2; index < planes.size(); index++)
+      seen[9 * (planes[index-2] - 1) + 3 * (planes[index-1] - 1) + planes[index] - 1] = 1'b1;
+    foreach (seen[index])
+    if (!seen[index]) fail($sformatf("plane triple %0d of the stream order is missing", index));
+    mix_run(env, wide ? "stream 17-40" : "stream 16", planes, cols, ctxs, result);
+    results.push_back(result);
+  end
+
+  // Random plane counts, half of the frames of 16 columns
+  result = new("random stream");
+  planes.delete();
+  cols.delete();
+  ctxs.delete();
+  for (int index = 0; index < env.count(200); index++) begin
+    planes.push_back($urandom_range(1, TrkMaxPlanes));
+    cols.push_back(($urandom_range(1) == 0) ? 16 : $urandom_range(17, 40));
+    ctxs.push_back($urandom_range(0, 3));
+  end
+  mix_run(env, "random", planes, cols, ctxs, result);
+  results.push_back(result);
+
+  // Summary
+  worst = 0;
+  worst_push = 0;
+  lost_boundaries = 0;
+  foreach (results[index]) begin
+    mix_report(results[index]);
+    if (results[index].worst_lost > worst) worst = results[index].worst_lost;
+    if (results[index].worst_push > worst_push) worst_push = results[index].worst_push;
+    lost_boundaries += results[index].lost_boundaries;
+  end
+  env.apb.idle_max = 2;
+  $display("METRIC mix_boundary_lost_max %0d", worst);
+  $display("METRIC mix_boundaries_lost %0d", lost_boundaries);
+  note($sformatf("at most %0d cycles lost between back-to-back frames of mixed plane counts, none allowed, target at most %0d",
+                 worst, MaxBoundaryLoss));
+`ifndef NYL_NETLIST
+  $display("METRIC mix_record_push_max %0d", worst_push);
+  note($sformatf("records pushed at most %0d cycles after TLAST, limit %0d for a visible record",
+                 worst_push, MaxRecordLatency));
+  if (worst_push > MaxRecordLatency)
+    fail($sformatf("record pushed %0d cycles after TLAST, limit %0d", worst_push,
+                   MaxRecordLatency));
+`endif
+endtask
+
+// =============================================================================
 // Latency
 // =============================================================================
 
