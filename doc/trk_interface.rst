@@ -393,15 +393,19 @@ without a frame.
 ``s_axis_tready`` is driven from a flop. It is high in every cycle in which a
 frame is being counted or discarded. Between frames it is high while a job is
 offered and the engine can take a new page, and low while no job is offered or
-the offered job is aborted. The counts of a page stay in the input unit until
-the estimator takes the page, and the next frame is taken while they wait only
-when the estimator is ready for them. When a frame ends while the estimator
-still works on the page before it, ``s_axis_tready`` stays low after its TLAST
-beat until the estimator takes the page of that frame. The estimator's cycles
-per job are given in the Tracking Engine Algorithm Specification, so shorter
-frames can see ``s_axis_tready`` low for up to that many cycles per job. With
-frames of at least 16 columns sent back to back, ``s_axis_tready`` is high in
-the cycle after the TLAST beat of one frame, so no cycle is lost between them.
+the offered job is aborted. A page waits for the estimator from the TLAST beat
+of its frame until the estimator takes it. The frame of a job of at least 16
+columns is taken while at most one page waits. The frame of a shorter job is
+taken while no page waits, or while one waits and the estimator is ready for
+it. The estimator's cycles per job are given in the Tracking Engine Algorithm
+Specification, so shorter frames can see ``s_axis_tready`` low for up to that
+many cycles per job. With frames of at least 16 columns sent back to back,
+``s_axis_tready`` is high in the cycle after the TLAST beat of one frame, so no
+cycle is lost between them, for any mix of plane counts. This holds from the
+first frame of such a run when no page waits as it is taken, and while each
+job waits at most 12 cycles for completion queue room and its context read.
+When the run follows shorter frames, up to 11 cycles can be lost after each
+of its first three frames.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.

@@ -22,7 +22,7 @@ Unit              Owns                                            Talks to
                   registers, with ``nyl_trk_queue``               (reserve, record, abort),
                                                                   ``nyl_trk_ctx`` (context commands)
 ``nyl_trk_hist``  Frame matching, plane registers, per-level      ``s_axis``, ``nyl_trk_regs``,
-                  counts, the waiting page                        ``nyl_trk_est`` (page)
+                  counts, page register                           ``nyl_trk_est`` (page)
 ``nyl_trk_est``   Page estimate, context update, completion       ``nyl_trk_hist``, ``nyl_trk_ctx``,
                   record                                          ``nyl_trk_regs``
 ``nyl_trk_ctx``   Context table (256 x 63 bits with parity),      ``nyl_trk_est``, ``nyl_trk_regs``,
@@ -110,12 +110,11 @@ Signal                          Width   Driver             Meaning
 ``est_hist_page_ready``         1       ``nyl_trk_est``    The estimator takes the page when valid
 ==============================  ======  =================  ==================================================
 
-``hist_est_page`` is formed from the count registers and an ended entry of
-``nyl_trk_hist`` (section 4), not from a register of its own.
+``hist_est_page`` is the page register of ``nyl_trk_hist`` (section 4.2).
 ``est_hist_page_ready`` must stay high until a page is taken, because
-``nyl_trk_hist`` takes a new frame on it while a page waits. ``nyl_trk_hist``
-sets the aborted flag of the waiting page in the abort cycle. A page taken in
-the abort cycle is aborted by ``nyl_trk_est``.
+``nyl_trk_hist`` takes a short frame on it while a page waits (section 4.3).
+``nyl_trk_hist`` sets the aborted flag of the waiting pages in the abort
+cycle. A page taken in the abort cycle is aborted by ``nyl_trk_est``.
 
 3.3 Completion
 --------------
@@ -178,6 +177,9 @@ the read port first.
 4. Input unit
 =============
 
+4.1 Counts
+----------
+
 ``nyl_trk_hist`` counts each plane in the cycle its beat is taken and keeps
 no copy of a whole column. The decoded beat and planes 0 and 1 of the
 current column are held in three 256-bit registers, each loaded on its own
@@ -210,21 +212,126 @@ and each popcount has one adder shared by the counts of its four cycles. A
 job's page is complete 2 cycles after the end of the job, when its last
 count has landed.
 
-The page has no register of its own. It is formed from the count registers
-and the job's ended entry, and the counts stay in place until the estimator
-takes the page. Each of the two ended entries takes the job fields when the
-job is taken and its flags when the job ends, and the counting logic keeps
-only the job's plane and column counts. A frame is taken when no page is
-held, or when one page is held and the estimator is ready and takes no page
-in that cycle. The estimator keeps its ready high until it takes a page, so
-the held page is taken in the cycle it completes or earlier. The next job's
-first count is issued with its plane 0 beat, at least 2 cycles after the end
-of the held job, and lands after that take. An aborted job taken without a
-frame has no counts and needs only a free entry.
+4.2 Page register
+-----------------
+
+A page waits for the estimator from the end of its job until the estimator
+takes it, first in the count registers and then in the page register. The
+page register holds the job fields, the flags and the counts of one page
+and drives ``hist_est_page``. A page moves there in the cycle its counts are
+complete if the register is free, and otherwise in the cycle the estimator
+takes the page before it. The move clears the count registers, and a page
+reaches the estimator 3 cycles after its TLAST beat at the earliest. Each of
+the two ended entries takes the job fields when the job is taken and its
+flags when the job ends, and the counting logic keeps only the job's plane
+and column counts. The abort cycle sets the aborted flag of both ended
+entries and of the page register.
 
 The counts of a page cover every plane taken, including those of an
 incomplete last column. Such a page ends INPUT_ERROR or ABORTED, and its
 completion record carries no counts.
+
+4.3 Input ready
+---------------
+
+Between frames, ``s_axis_tready`` is set for an offered job that is not
+aborted as given in the table below, from the pages waiting after the cycle
+in which it is decided.
+The estimator is idle when its ready is high and the page register is empty.
+In a take cycle the next offered job is not known yet, so the rule of a
+short job applies.
+
+==============  ===============================================================
+Pages waiting   Frame taken
+==============  ===============================================================
+0               Always
+1               When the offered job has at least 16 columns, or the estimator
+                is idle
+2               Never
+==============  ===============================================================
+
+With one page waiting, that page is in the page register already or moves
+there when its counts are complete, at most 2 cycles after the decision,
+while the new job's first count lands 3 cycles after it at the earliest.
+The estimator keeps its ready high until it takes a page, so an idle
+estimator takes the waiting page within 3 cycles. A job of fewer than 16
+columns therefore never has more than one page ahead of its own at the
+estimator, which bounds its record latency (section 4.5). An aborted job
+taken without a frame has no counts and needs only a free ended entry.
+
+4.4 Frames back to back
+-----------------------
+
+The estimator takes at most 12, 36 and 43 cycles per job for 1, 2 and 3
+planes (Tracking Engine Algorithm Specification, section 7). A frame of at
+least 16 columns lasts at least 32, 48 and 64 beats, longer than the
+estimator's work on its own page. When frames k and k + 1 are sent back to
+back and both have at least 16 columns, ``s_axis_tready`` is high in the
+cycle after the TLAST beat of frame k exactly when the estimator has taken
+page k - 1 by then, because page k is then the only waiting page.
+
+Let L(k) be the cycles from the TLAST beat of frame k to the take of its
+page, C(k) the estimator's cycles on that page and D(k) the frame's beats.
+The page is taken 3 cycles after its TLAST beat or when the estimator
+finishes page k - 1, so L(k) = max(3, L(k - 1) + C(k - 1) - D(k)). Unrolled
+back to the last page that found the estimator idle, L(k) is 3 plus a sum
+of terms C(i) - D(i + 1). Because C(i) < D(i) for every frame of at least 16
+columns, the sum is largest with its last term alone, and L(k) is at most
+3 + 43 - 32 = 14, for a one-plane frame of 16 columns after a three-plane
+frame. The next frame lasts at least 32 beats, so page k - 1 is always taken
+before the TLAST beat of frame k and no cycle is lost, for every mix of
+plane counts. With planes 1, 3, 1 and 1 at 16 columns, the three-plane page
+is taken 3 cycles after its TLAST beat and the page after it 14 cycles after
+its own. The ``throughput`` test sends each plane count in a batch of its
+own, so the mixes rest on this bound and on the ``nyl_trk_hist_checker``
+assertion that ``s_axis_tready`` follows such a TLAST beat whenever the
+estimator has taken every earlier page.
+
+Every cycle that the estimator waits for completion queue room or for its
+context read grant adds to C. With up to 12 such cycles per job, C(i) stays
+at or below D(i) (36 + 12 = 48 for two planes) and L(k) at or below 26, so
+no cycle is lost either.
+
+A run of such frames that starts with no page waiting loses no cycle. After
+shorter frames, the first frame of a run can be taken with one page waiting
+behind the estimator's current one, at most 85 cycles of work. A loss after
+frame k of the run then needs the estimator busy without a break from before
+the run to the TLAST beat of frame k. Each frame of the run lasts at least
+12 beats longer than the estimator's work on its page, so from k = 4 on the
+frames outlast that work by at least 64 + 2 x 12 = 88 beats, more than the 85
+cycles. Losses are therefore possible only after the first three frames, and
+each is at most 43 - 32 = 11 cycles.
+
+A frame of fewer than 16 columns waits after the TLAST beat before it until
+the estimator has taken that page or is idle. Short frames therefore go at
+the estimator's pace and lose at most its cycles per job at each boundary.
+
+4.5 Record latency
+------------------
+
+A record is pushed C cycles after its page is taken and can be read at
+``CPL_HEAD0`` from the next cycle. With the estimator idle, the record of a
+three-plane page can be read 3 + 43 + 1 = 47 cycles after its TLAST beat.
+When a frame is taken, the input rules leave at most 85 cycles of the
+estimator's work ahead of its page for a job of at least 16 columns (the
+estimator's current page and one waiting page) and at most 45 cycles for a
+shorter job (the current page, or one waiting page for an idle estimator).
+With W the work ahead from the first beat, the record can be read at most
+max(3, W + 1 - D) + C + 1 cycles after the TLAST beat. A frame cut short
+ends INPUT_ERROR and takes the estimator 3 cycles. The worst cases,
+without waits for completion queue room or the context read grant, are
+given in the table below. All are within the 100 cycles of the Tracking
+Engine Interface Specification, section 5.3. They are derived, not run,
+because the ``latency`` test sends each frame to an idle estimator. The pages
+ahead of every frame at its take are asserted in ``nyl_trk_hist_checker``.
+
+===============================================  ======  ========================
+Frame                                            W       Latency at most (cycles)
+===============================================  ======  ========================
+At least 16 columns, complete, two planes        85      75
+At least 16 columns, TLAST on its first beat     85      89
+Fewer than 16 columns, one column, three planes  45      86
+===============================================  ======  ========================
 
 5. Synthesis
 ============
@@ -238,9 +345,10 @@ With the register unit split and its queue trimmed as well (commit
 ``92f77fd``), the check reads 37,281 cells, with +693.5 ps at WC and
 +1,289.1 ps at BC. The trim removes 98 flops but adds cells in the flattened
 run, because the offer is now read from its queue entry through a
-multiplexer. The worst WC path runs from
-``s_axis_tdata`` through the lane masks to a group sum register of a
-popcount.
+multiplexer. With the page register of the input unit (section 4.2), the
+check reads 38,174 cells (38,172 in the summary), with +686.8 ps at WC and
++1,281.2 ps at BC. The worst WC path runs from ``s_axis_tdata`` through the
+lane masks to a group sum register of a popcount.
 
 The cells and flops of each unit are given in the table below. They come
 from the same flow with the hierarchy kept (``SYNTH_HIERARCHICAL=1``), on

@@ -547,19 +547,23 @@ Cover point             Event
 The checkers bound into the design carry the cover points given in the table
 below. They count in the coverage figures like those of ``nyl_trk_tb_cover``.
 
-=====================  ================================  =========================================================
-Cover point            Checker                           Event
-=====================  ================================  =========================================================
-``c_back_to_back``     ``nyl_trk_hist_checker``          Next job taken on its first beat three cycles after the
-                                                         TLAST of a long frame
-``c_abort_counting``   ``nyl_trk_hist_checker``          Abort while a frame is counted, outside its TLAST beat
-``c_abort_take``       ``nyl_trk_hist_checker``          Frame taken in the abort cycle
-``c_frameless_take``   ``nyl_trk_hist_checker``          Aborted job taken without a frame
-``c_close_waits``      ``nyl_trk_hist_checker``          Page closed after waiting for the page register
-``c_page_abort``       ``nyl_trk_hist_checker``          Abort while a page waits for the estimator
-``c_tail_on_decoded``  ``nyl_trk_hist_count_checker``    Tail cycle after plane 2 meeting the decoded beat of the
-                                                         next column
-=====================  ================================  =========================================================
+=======================  ================================  =========================================================
+Cover point              Checker                           Event
+=======================  ================================  =========================================================
+``c_back_to_back``       ``nyl_trk_hist_checker``          Next job taken on its first beat in the cycle after the
+                                                           TLAST of a long frame
+``c_abort_counting``     ``nyl_trk_hist_checker``          Abort while a frame is counted, outside its TLAST beat
+``c_abort_take``         ``nyl_trk_hist_checker``          Frame taken in the abort cycle
+``c_frameless_take``     ``nyl_trk_hist_checker``          Aborted job taken without a frame
+``c_page_waits``         ``nyl_trk_hist_checker``          Page waiting for a busy estimator while a beat is
+                                                           offered between frames
+``c_count_behind_page``  ``nyl_trk_hist_checker``          Beat counted while a page waits for a busy estimator
+``c_close_waits``        ``nyl_trk_hist_checker``          Page moved to the page register after waiting for it
+                                                           in the count registers
+``c_page_abort``         ``nyl_trk_hist_checker``          Abort while a page waits for the estimator
+``c_tail_on_decoded``    ``nyl_trk_hist_count_checker``    Tail cycle after plane 2 meeting the decoded beat of the
+                                                           next column
+=======================  ================================  =========================================================
 
 4.3 Coverage
 ------------
@@ -624,14 +628,14 @@ File                     Points                                  Reason
 
 The figures of the current sources are given in the table below. They were
 measured with ``make test-trk`` and ``make coverage-trk`` on commit
-``f611cb1``.
+``HASH``.
 
 ==============================================  ================  ============
 Figure                                          Result            Target
 ==============================================  ================  ============
 Lines of ``rtl/nyl_trk.f``, checkers excluded   99.7 % (314/315)  >= 90 %
-Branches                                        99.6 % (447/449)  >= 90 %
-Cover points of the testbench and checkers      32 of 32          All
+Branches                                        99.6 % (443/445)  >= 90 %
+Cover points of the testbench and checkers      34 of 34          All
 Points excluded                                 9
 ==============================================  ================  ============
 

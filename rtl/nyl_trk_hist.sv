@@ -30,11 +30,15 @@ module nyl_trk_hist
   // cycle after plane 2 and the popcount stage
   localparam int unsigned DrainCycles = 2;
 
-  // Ended jobs not yet taken by the estimator, and the most of them with
-  // which a new job is taken
+  // Ended jobs still in the accumulators, and the most of them with which a
+  // new job is taken
   localparam int unsigned DrainDepth = 2;
   localparam int unsigned HeldW = 2;
   localparam int unsigned HeldTakeMax = 1;
+
+  // Frames of at least this many columns are also taken while a page waits
+  // for a busy estimator
+  localparam int unsigned LongCols = 16;
 
   typedef enum logic [1:0] {
     FrameIdle    = 2'd0,
@@ -170,7 +174,7 @@ module nyl_trk_hist
         end else if (beat_accept && (last_beat || s_axis_tlast)) begin
           end_valid       = 1'b1;
           end_input_error = !(last_beat && s_axis_tlast);
-          frame_state_d       = s_axis_tlast ? FrameIdle : FrameDiscard;
+          frame_state_d   = s_axis_tlast ? FrameIdle : FrameDiscard;
         end
       end
 
@@ -231,24 +235,24 @@ module nyl_trk_hist
   // Ended jobs
   // ===========================================================================
 
-  // A job's page is complete DrainCycles after its end, when its last count
-  // has landed, and its counts stay in the accumulators until the estimator
-  // takes it. The next job's first count is issued with its plane 0 beat, at
-  // least 2 cycles after the end, and lands after that take.
-  ended_job_t    [ DrainDepth-1:0] ended_q;
-  logic                            ended_wr_q;
-  logic                            ended_rd_q;
-  logic          [      HeldW-1:0] ended_count_q;
-  logic          [      HeldW-1:0] ended_count_d;
-  logic          [      HeldW-1:0] drained_count_q;
-  logic          [DrainCycles-1:0] drain_q;
-  logic                            drain_done;
-  logic                            page_valid;
-  logic                            page_take;
+  // A job's counts are complete DrainCycles after its end, when its last
+  // count has landed, and stay in the accumulators until they move to the
+  // page register. The next job's first count is issued with its plane 0
+  // beat, at least 2 cycles after the end, and lands after that move.
+  ended_job_t [ DrainDepth-1:0] ended_q;
+  ended_job_t                   ended_head;
+  logic                         ended_wr_q;
+  logic                         ended_rd_q;
+  logic       [      HeldW-1:0] ended_count_q;
+  logic       [      HeldW-1:0] ended_count_d;
+  logic       [      HeldW-1:0] drained_count_q;
+  logic       [DrainCycles-1:0] drain_q;
+  logic                         drain_done;
+  logic                         counts_done;
 
   // An entry takes its job at the take and its flags at the end. The entry at
   // the write pointer is free at a take, because a job is taken only while at
-  // most one page is held.
+  // most one ended job is in the accumulators.
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < DrainDepth; entry++) begin
       if (take && ended_wr_q == 1'(entry)) begin
@@ -263,7 +267,7 @@ module nyl_trk_hist
     end
   end
 
-  assign ended_count_d = ended_count_q + HeldW'(end_valid) - HeldW'(page_take);
+  assign ended_count_d = ended_count_q + HeldW'(end_valid) - HeldW'(close);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,53 +280,82 @@ module nyl_trk_hist
       if (end_valid) begin
         ended_wr_q <= !ended_wr_q;
       end
-      if (page_take) begin
+      if (close) begin
         ended_rd_q <= !ended_rd_q;
       end
       ended_count_q   <= ended_count_d;
-      drained_count_q <= drained_count_q + HeldW'(drain_done) - HeldW'(page_take);
+      drained_count_q <= drained_count_q + HeldW'(drain_done) - HeldW'(close);
       drain_q         <= {drain_q[DrainCycles-2:0], end_valid};
     end
   end
 
-  assign drain_done = drain_q[DrainCycles-1];
+  assign drain_done  = drain_q[DrainCycles-1];
+  assign counts_done = drained_count_q != '0 || drain_done;
+  assign ended_head  = ended_q[ended_rd_q];
 
   // ===========================================================================
-  // Page handoff
+  // Page register
   // ===========================================================================
 
-  // The page is the oldest ended job with the accumulator sums, which hold
-  // still while it waits. It is valid from the cycle its last count lands.
-  assign page_valid = drained_count_q != '0 || drain_done;
-  assign page_take  = page_valid && est_hist_page_ready;
-  assign close      = page_take;
+  // The oldest ended job moves to the page register with the accumulator
+  // sums once its counts are complete and the register is free or being
+  // taken. The move clears the accumulators.
+  logic          page_valid_q;
+  logic          page_valid_d;
+  logic          page_take;
+  nyl_trk_page_t page_q;
 
-  always_comb begin
-    hist_est_page.job         = ended_q[ended_rd_q].job;
-    hist_est_page.aborted     = ended_q[ended_rd_q].aborted;
-    hist_est_page.input_error = ended_q[ended_rd_q].input_error;
-    hist_est_page.n0          = count_n0;
-    hist_est_page.n1          = count_n1;
-    hist_est_page.e10         = count_e10;
-    hist_est_page.e01         = count_e01;
+  assign page_take    = page_valid_q && est_hist_page_ready;
+  assign close        = counts_done && (!page_valid_q || page_take);
+  assign page_valid_d = close || page_valid_q && !page_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_valid_q <= 1'b0;
+    end else begin
+      page_valid_q <= page_valid_d;
+    end
   end
 
-  assign hist_est_page_valid = page_valid;
+  always_ff @(posedge clk) begin
+    if (close) begin
+      page_q.job         <= ended_head.job;
+      page_q.aborted     <= ended_head.aborted || regs_units_abort;
+      page_q.input_error <= ended_head.input_error;
+      page_q.n0          <= count_n0;
+      page_q.n1          <= count_n1;
+      page_q.e10         <= count_e10;
+      page_q.e01         <= count_e01;
+    end else if (regs_units_abort) begin
+      page_q.aborted <= 1'b1;
+    end
+  end
+
+  assign hist_est_page_valid = page_valid_q;
+  assign hist_est_page       = page_q;
 
   // ===========================================================================
   // Input ready
   // ===========================================================================
 
-  // A frame is taken with no page held, or with one held while the estimator
-  // is ready and takes nothing else, so that the held page leaves the
-  // accumulators before the new job's first count lands. The estimator keeps
-  // its ready up until it takes a page. An aborted job has no counts and
-  // needs only a free entry.
-  logic frame_room_d;
+  // A frame is taken while no page waits for the estimator, or while one
+  // waits and either the frame has at least LongCols columns or the
+  // estimator is idle, keeping its ready up until it takes that page. A page
+  // still in the accumulators then finds the page register free and moves
+  // before the frame's first count lands. A short frame behind a page for a
+  // busy estimator would see its record past the latency limit. In a take
+  // cycle the next offer is not known yet, so it counts as short. An aborted
+  // job has no counts and needs only a free entry.
+  logic             est_idle;
+  logic             long_offer;
+  logic [HeldW-1:0] waiting_d;
+  logic             frame_room_d;
 
-  assign frame_room_d = ended_count_d == '0
-                     || ended_count_d == HeldW'(1) && est_hist_page_ready && !page_take;
-  assign held_q = ended_count_q;
+  assign est_idle     = est_hist_page_ready && !page_valid_q;
+  assign long_offer   = !frame_take && regs_hist_offer.job.cols >= TrkColW'(LongCols);
+  assign waiting_d    = ended_count_d + HeldW'(page_valid_d);
+  assign frame_room_d = waiting_d == '0 || waiting_d == HeldW'(1) && (long_offer || est_idle);
+  assign held_q       = ended_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -31,10 +31,12 @@ module nyl_trk_hist_checker
     input logic                            drain_done,
     input logic           [           1:0] drained_count_q,
     input logic                            close,
+    input nyl_trk_job_t                    close_job,
     input logic           [           1:0] ended_count_q
 );
 
-  // Jobs in the unit: one counting, two closing and the waiting page
+  // Jobs in the unit: the page register, the ended jobs in the accumulators
+  // and the frame being counted
   localparam int unsigned HeldJobs = 4;
   localparam int unsigned HeldW = $clog2(HeldJobs + 1);
   localparam int unsigned SlotW = $clog2(HeldJobs);
@@ -144,6 +146,58 @@ module nyl_trk_hist_checker
     if (hist_regs_offer_take) begin
       held_job_q[held_tail_q] <= regs_hist_offer.job;
     end
+  end
+
+  // Taken jobs whose counts have not yet moved to the page register, and
+  // the slot of the job being counted
+  logic [HeldW-1:0] unmoved_count_q;
+  logic [SlotW-1:0] unmoved_head_q;
+  logic [SlotW-1:0] count_slot_q;
+  logic [SlotW-1:0] beat_slot;
+
+  assign beat_slot = frame_take ? held_tail_q : count_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unmoved_count_q <= '0;
+      unmoved_head_q  <= '0;
+      count_slot_q    <= '0;
+    end else begin
+      unmoved_count_q <= unmoved_count_q + HeldW'(hist_regs_offer_take) - HeldW'(close);
+      if (close) begin
+        unmoved_head_q <= unmoved_head_q + SlotW'(1);
+      end
+      if (frame_take) begin
+        count_slot_q <= held_tail_q;
+      end
+    end
+  end
+
+  // Landing cycles of the counts: a plane beat's count lands in the next
+  // cycle, and the tail counts of a plane 2 beat one cycle later
+  logic             land_valid_q;
+  logic [SlotW-1:0] land_slot_q;
+  logic             tail_issue_q;
+  logic [SlotW-1:0] tail_issue_slot_q;
+  logic             tail_land_q;
+  logic [SlotW-1:0] tail_land_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_valid_q <= 1'b0;
+      tail_issue_q <= 1'b0;
+      tail_land_q  <= 1'b0;
+    end else begin
+      land_valid_q <= count_beat_valid && count_beat_index != '0;
+      tail_issue_q <= count_beat_valid && count_beat_index == 2'd3;
+      tail_land_q  <= tail_issue_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    land_slot_q       <= beat_slot;
+    tail_issue_slot_q <= beat_slot;
+    tail_land_slot_q  <= tail_issue_slot_q;
   end
 
   // Estimator ready without a break
@@ -308,6 +362,52 @@ module nyl_trk_hist_checker
     hist_regs_offer_take |-> ended_count_q < 2'd2)
   else $error("job taken with no free ended entry");
 
+  // A short frame finds no page ahead of it, or one with the estimator
+  // ready, and a long frame at most one, which bounds the record latency
+  a_take_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    frame_take
+      |-> regs_hist_offer.job.cols >= TrkColW'(LongCols) && held_count_q <= HeldW'(1)
+          || held_count_q == '0
+          || held_count_q == HeldW'(1) && est_hist_page_ready)
+  else $error("frame taken with more pages ahead of it than its record latency allows");
+
+  // ===========================================================================
+  // Page register
+  // ===========================================================================
+
+  // Every taken job is in the accumulators, in the page register or counted
+  a_page_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    held_count_q == unmoved_count_q + HeldW'(hist_est_page_valid))
+  else $error("page lost or duplicated between the accumulators and the page register");
+
+  a_close_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    close |-> !hist_est_page_valid || page_take)
+  else $error("page register overwritten while its page waits");
+
+  a_close_complete :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    close |-> drain_done || drained_count_q != '0)
+  else $error("page moved before its last count landed");
+
+  a_close_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    close |-> unmoved_count_q != '0 && close_job == held_job_q[unmoved_head_q])
+  else $error("page moved out of job order or without a taken job");
+
+  // Each count lands in the accumulators while they hold its own job
+  a_land_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    land_valid_q |-> land_slot_q == unmoved_head_q)
+  else $error("count landed on the page of another job");
+
+  a_tail_land_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    tail_land_q |-> tail_land_slot_q == unmoved_head_q)
+  else $error("tail count landed on the page of another job");
+
   a_ended_room :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     end_valid |-> ended_count_q < 2'd2 || close)
@@ -333,6 +433,23 @@ module nyl_trk_hist_checker
     long_end && offer_open |=> s_axis_tready)
   else $error("TREADY low after the TLAST of a long frame");
 
+  // Between long frames only the estimator's take of the page before the
+  // ending frame is needed, whatever it works on
+  logic long_frame_end;
+  logic long_offer_open;
+  logic earlier_pages_taken;
+
+  assign long_frame_end = beat_accept && s_axis_tlast && end_valid && counting_q
+                       && beats_q + BeatW'(1) == beats_total_q
+                       && cols_q >= TrkColW'(LongCols);
+  assign long_offer_open = offer_open && regs_hist_offer.job.cols >= TrkColW'(LongCols);
+  assign earlier_pages_taken = held_count_q == HeldW'(1) || held_count_q == HeldW'(2) && page_take;
+
+  a_long_frame_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    long_frame_end && long_offer_open && earlier_pages_taken |=> s_axis_tready)
+  else $error("TREADY low between long frames with every earlier page taken");
+
   // ===========================================================================
   // Cover
   // ===========================================================================
@@ -357,6 +474,14 @@ module nyl_trk_hist_checker
   c_page_waits :
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     hist_est_page_valid && !est_hist_page_ready && s_axis_tvalid && frame_idle);
+
+  c_count_behind_page :
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    count_beat_valid && hist_est_page_valid && !est_hist_page_ready);
+
+  c_close_waits :
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    close && drained_count_q != '0 && !drain_done);
 
   c_page_abort :
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
@@ -389,5 +514,6 @@ bind nyl_trk_hist nyl_trk_hist_checker u_hist_checker (
     .drain_done           (drain_done),
     .drained_count_q      (drained_count_q),
     .close                (close),
+    .close_job            (ended_head.job),
     .ended_count_q        (ended_count_q)
 );
