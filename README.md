@@ -295,7 +295,7 @@ measurement's own pages through the engine (`measure_pages`).
 | Pages of all ones and all zeros at the optimum, hard and three-plane reads, contexts within 0.1 sigma on all 12 pages | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, three-plane reads | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, hard reads | 80 % (worst 0.165 sigma) | 100 % | `make trk-measure` |
-| Input cycles lost between back-to-back frames of 16 columns | 0 | at most 2 | `make test-trk` (`throughput`) |
+| Input cycles lost between back-to-back frames of 16 columns | 0 | at most 2 | `make test-trk` (`throughput_mix`, every mix of plane counts, and `throughput`) |
 | Record latency from the frame's TLAST beat, with room in the completion queue, `CPL_HEAD0` read every 4 cycles | at most 50 cycles | at most 100 | `make test-trk` (`latency`) |
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
