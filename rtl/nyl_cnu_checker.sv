@@ -242,14 +242,13 @@ module nyl_cnu_checker
   if (EarlyDecision) begin : gen_frozen_hold
     localparam int unsigned ReadsW = $clog2(MaxDeg + 1);
 
-    nyl_post_lane_t [ Lanes-1:0] seen_q            [MaxCols];
-    logic           [ReadsW-1:0] reads_q           [MaxCols];
-    logic                        read_s1;
-    logic                        retire_w5;
-    logic           [ Lanes-1:0] changed_w5;
-    logic           [ Lanes-1:0] frozen_read_w5;
-    logic                        reads_open;
-    logic                        flush_discarded_q;
+    nyl_post_lane_t [  Lanes-1:0] seen_q         [MaxCols];
+    logic           [ ReadsW-1:0] reads_q        [MaxCols];
+    logic                         read_s1;
+    logic                         retire_w5;
+    logic           [  Lanes-1:0] changed_w5;
+    logic           [  Lanes-1:0] frozen_read_w5;
+    logic           [MaxCols-1:0] dropped_q;
 
     assign read_s1   = valid_s1 && !void_s1;
     assign retire_w5 = valid_w5 && !void_w5;
@@ -297,25 +296,23 @@ module nyl_cnu_checker
     a_reads_balanced :
     assert property (@(posedge clk) disable iff (!rst_n) retire_w5 |-> reads_q[column_w5] != '0);
 
-    // Flush that dropped reads
-    always_comb begin
-      reads_open = 1'b0;
-      for (int unsigned column = 0; column < MaxCols; column++) begin
-        reads_open |= reads_q[column] != '0;
-      end
-    end
-
+    // Columns whose count a flush has cleared
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        flush_discarded_q <= 1'b0;
-      end else if (sched_cnu_flush && reads_open) begin
-        flush_discarded_q <= 1'b1;
+        dropped_q <= '0;
+      end else if (sched_cnu_flush) begin
+        for (int unsigned column = 0; column < MaxCols; column++) begin
+          if (reads_q[column] != '0) begin
+            dropped_q[column] <= 1'b1;
+          end
+        end
       end
     end
 
     c_frozen_checked_after_flush :
     cover property (@(posedge clk) disable iff (!rst_n)
-      flush_discarded_q && core_banks_wr_en && (reads_q[core_banks_wr_addr] == ReadsW'(1)) &&
+      dropped_q[core_banks_wr_addr] && core_banks_wr_en &&
+      (reads_q[core_banks_wr_addr] == ReadsW'(1)) &&
       ((frozen_read_w5 & core_banks_wr_mask) != '0));
   end else begin : gen_no_frozen
     logic unused_bank_port;
