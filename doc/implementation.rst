@@ -66,7 +66,7 @@ Constraint               Value   Reason
 Output delay, maximum    P - a   The rest of the period belongs to the receiver
 Input delay, maximum     a + W   The arrival, with the wire and skew between units
 Output delay, minimum    -40 ps  Every output holds for 40 ps after the edge
-Input delay, minimum     40 ps   No input is assumed to hold for longer
+Input delay, minimum     20 ps   Every input is assumed to hold for 20 ps
 Input driver             BUFx2
 Output load              4 fF
 =======================  ======  =====================================================
@@ -74,8 +74,9 @@ Output load              4 fF
 The two ends of a net add up to P + W, so a path through any chain of units
 fits the period. This holds also where a path passes combinationally through
 a unit, which its own run times between a + W at the input and a at the
-output. Hold composes in the same way, because every output holds for as
-long as any input is assumed to.
+output. For hold, every output holds for 40 ps and every input is assumed
+to hold for only 20 ps, so the skew between the clock midpoints of two units
+may reach 20 ps (section 2.2).
 
 A port carries the name of its net, so both ends of a net take the same
 budget. The default budget is 0.45 P (1,171.8 ps). The others are given in
@@ -114,8 +115,7 @@ signals it packs (``sched_core_busy``, ``cnu_core_useful``,
 tracking engine is a block of its own and takes the default at every port.
 
 The constraint file stops the run with an error when a budget lies outside
-0 to 1 - W, when the maximum input and output delays of a budget add up to
-less than P, when a design lacks a port that the table lists for it, or when
+0 to 1 - W, when a design lacks a port that the table lists for it, or when
 it holds a port of the table that is not listed for it.
 
 The eight layout units at their layout sizes (section 4) and the tracking
@@ -151,7 +151,8 @@ of ``clk_io``. The block's clock distribution must therefore reach the clock
 pin of each unit so that the midpoints of all units line up at each corner:
 the top-level delay to a unit's clock pin plus the unit's own midpoint must
 be the same for every unit. What remains of the difference between two units
-counts against W, with the wire between them.
+counts against W for setup, with the wire between them, and must stay within
+the 20 ps hold allowance of section 2.1 at BC.
 
 Before its tree is built, a design is timed with an estimate of its
 insertion delay, taken by ``clk`` as ideal latency and by ``clk_io`` as
@@ -174,8 +175,8 @@ reset synchronizer. The reset constraints are given in the table below.
 ==============================  =================  =======  ===============================================
 Design                          Maximum delay      Minimum  False paths from ``rst_n``
 ==============================  =================  =======  ===============================================
-``nyl_top``, ``nyl_trk_top``    260.4 ps (0.10 P)  40 ps    Release (rising edge), flop data pins
-A unit                          781.2 ps (0.30 P)  40 ps    Flop data pins, outputs other than the block's
+``nyl_top``, ``nyl_trk_top``    260.4 ps (0.10 P)  20 ps    Release (rising edge), flop data pins
+A unit                          781.2 ps (0.30 P)  20 ps    Flop data pins, outputs other than the block's
 ==============================  =================  =======  ===============================================
 
 A unit's ``rst_n`` is the synchronized reset. Its 0.30 P is the block's

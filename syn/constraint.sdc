@@ -119,11 +119,6 @@ dict for {name fraction} [dict merge [dict create default $arrival_default] $bud
   if {!($fraction > 0 && $fraction < 1 - $wire_allowance)} {
     error "arrival budget of $name is $fraction, outside (0, [expr {1 - $wire_allowance}])"
   }
-  set input_max  [expr {($fraction + $wire_allowance) * $clk_period}]
-  set output_max [expr {(1 - $fraction) * $clk_period}]
-  if {$input_max + $output_max < $clk_period} {
-    error "budgets of $name add up to [expr {$input_max + $output_max}] ps, below the period"
-  }
 }
 
 # Every listed design must hold the ports of its entries, and no other design
@@ -138,7 +133,10 @@ foreach {name value designs} [concat $arrivals $renamed] {
   }
 }
 
-set input_min   40
+# Every output holds for 40 ps after its edge. An input is assumed to hold for
+# 20 ps only, and the 20 ps between them is the hold allowance for the skew
+# between the clock midpoints of two units.
+set input_min   20
 set output_min  -40
 
 set data_inputs [all_inputs -no_clocks]
@@ -157,7 +155,6 @@ dict for {name fraction} $budgets {
   }
 }
 
-# Every driver holds its outputs as long as every receiver assumes
 set_input_delay  -clock clk_io -min $input_min  $data_inputs
 set_output_delay -clock clk_io -min $output_min [all_outputs]
 
