@@ -556,8 +556,9 @@ layout check, and the rule on reset is in both interface specifications.
        could spend 1,822.8 ps from a flop to an output and its neighbour
        another 1,822.8 ps from that input to a flop, and paths that pass
        combinationally through ``nyl_jobq``, ``nyl_ingest``, ``nyl_out``,
-       ``nyl_cnu`` and ``nyl_sched`` were counted twice. Each unit was timed
-       against a clock latency chosen to make it pass.
+       ``nyl_cnu`` and ``nyl_sched`` were counted twice. Each unit's ports
+       were timed against a clock latency of its own, from 60 ps to 260 ps,
+       with no rule relating it to the unit's tree or to its neighbours'.
      - high
      - One arrival budget per net, taken by both ends (output maximum
        P - a, input maximum a + W), a table for the nets that pass through

@@ -641,14 +641,14 @@ Test                Seed  Reached at the ports
                           cycle of the code table clearing and the first after
 ==================  ====  =====================================================
 
-The other 22 reduced runs of the CI list cannot run on a netlist.
+The other 24 reduced runs of the CI list cannot run on a netlist.
 ``parity``, ``parity_load``, ``walk_parity``, ``table_entries``,
 ``copy_a_shift``, ``parity_close_abort`` and ``parity_drop_abort`` inject
 faults into the memories. ``abort_traffic``, ``code_writes``,
 ``queue_traffic``, ``reset_control``, ``fail_fast``, ``abort_output``,
 ``slot0_write``, ``abort_flush``, ``abort_walk``, ``abort_offered``,
-``irq_causes``, ``full_queues``, ``submit_rules``, ``abort_boundary`` and
-``abort_held`` time their steps or judge their results from the hand-over
+``irq_causes``, ``full_queues``, ``submit_rules``, ``abort_boundary``,
+``abort_held`` and ``abort_repeat`` (two runs) time their steps or judge their results from the hand-over
 probes. The same holds for ``bank_turn`` and ``throughput``, which run on
 the default build only.
 

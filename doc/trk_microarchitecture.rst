@@ -282,10 +282,11 @@ frame. The next frame lasts at least 32 beats, so page k - 1 is always taken
 before the TLAST beat of frame k and no cycle is lost, for every mix of
 plane counts. With planes 1, 3, 1 and 1 at 16 columns, the three-plane page
 is taken 3 cycles after its TLAST beat and the page after it 14 cycles after
-its own. The ``throughput`` test sends each plane count in a batch of its
-own, so the mixes rest on this bound and on the ``nyl_trk_hist_checker``
-assertion that ``s_axis_tready`` follows such a TLAST beat whenever the
-estimator has taken every earlier page.
+its own. The ``throughput_mix`` test sends every pair and triple of plane
+counts at 16 columns and longer frames in every order, each run starting
+with no page waiting, and the ``nyl_trk_hist_checker`` assertion that
+``s_axis_tready`` follows such a TLAST beat whenever the estimator has taken
+every earlier page holds in every test.
 
 Every cycle that the estimator waits for completion queue room or for its
 context read grant adds to C. With up to 12 such cycles per job, C(i) stays

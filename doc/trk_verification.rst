@@ -447,7 +447,7 @@ Test                Checks                                                      
                     estimator's cycles per job
 ``throughput``      Frames of 16 to 48 columns back to back, at most two cycles lost
                     at each boundary
-``throughput_mix``  Frames of 16 columns back to back in every ordered pair and
+``throughput_mix``  Frames of 16 columns back to back in every ordered pair and         T10
                     triple of plane counts from an idle engine, all triples in one
                     stream at 16 and at 17 to 40 columns, and a random stream of 200
                     frames, after the frames of 1, 3, 1 and 1 planes on one context.

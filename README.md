@@ -140,7 +140,7 @@ measurement and what was run.
 | Constructor and coverage-table C++ of the top-level builds without optimization | 8.5 s of CPU per MB at `-O2` | 3.2 s per MB, so about 80 s less for each 256-lane build (15.1 MB) and 33 s for the reduced one (6.2 MB) | two of these files of the default build compiled both ways |
 | Reduced top-level build compiled by make through the object cache | | 749 s of CPU, 665 MB peak, Verilator's run-time objects taken from the cache | `make -j2 build/sim/reduced/Vnyl_tb` |
 | Default top-level build, the first of a run with an empty cache | | 850 s of CPU, 728 MB peak | `make -j4 build/sim/default/Vnyl_tb` |
-| The 46 reduced runs of the CI list on the reduced build | 90.8 s (sum of run times in the eight-core run) | 89.2 s of CPU, same metrics | `make -j2 test-top` with those runs as the list |
+| The 46 reduced runs of the CI list of that time on the reduced build | 90.8 s (sum of run times in the eight-core run) | 89.2 s of CPU, same metrics | `make -j2 test-top` with those runs as the list |
 | `stop_positions` and `smoke` on the default build | 26.1 s (eight-core run) | 32.0 s of CPU at a load average above 20, so not a like-for-like figure | `run_tests.py` with those two runs |
 | Mutants built with the flags of the test builds through their cache | unchanged reduced copy alone: 612 s of a job slot (two-core run) | unchanged reduced copy, M05 and M12 together: 116.6 s of CPU, 57 of 58 compiles from the cache | `dv/mutants/run --only M05,M12` after the reduced test build |
 | Same, scheduler-limit unit test | unchanged copy: 10 s of a job slot | unchanged copy and M08: 10.0 s of CPU, 7 of 8 compiles from the cache | `dv/mutants/run --only M08` after `make test-unit-sched-limit` |
@@ -315,8 +315,8 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Every passing unit layout was made under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed). None has been made under the current constraints (`doc/implementation.rst`, section 2), so every unit must be laid out again. Under the earlier constraints seven of the eight units passed: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table`, `nyl_banks` and, in its fourth attempt, `nyl_jobq`. Its third attempt had routed clean but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps at BC. The unit's estimate in the constraint file is now 120 ps. Its routing violations after the first pass sat spread over the core, not at the die edge, and the later passes removed them, so its RTL was not changed. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it has not been run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
-| Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 46 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 22 cannot run on a netlist, because 15 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
+| Layout incomplete: `make pnr` fails | Every passing unit layout was made under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed). None has been made under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2), so every unit must be laid out again. Under the earlier constraints seven of the eight units passed: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table`, `nyl_banks` and, in its fourth attempt, `nyl_jobq`. Its third attempt had routed clean but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps at BC. The unit's estimate in the constraint file is now 120 ps. Its routing violations after the first pass sat spread over the core, not at the die edge, and the later passes removed them, so its RTL was not changed. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it has not been run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
+| Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 48 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 24 cannot run on a netlist, because 17 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds. The bound runs from the core taking the codeword, which the ports do not show. When every job ahead of it has pushed its record by the time the TLAST beat of its frame is accepted, the core takes the codeword E + 14 cycles after that beat, where E is the number of entries in the code's table, and one cycle later for each column of another frame written meanwhile. With no other frame loading, the bound is then L x T + E + 314 cycles from the TLAST beat. A job whose frame ends while the job ahead of it still decodes reaches the core later, and the bound does not cover that wait. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
 | Repeated columns checked on derived tables only | The reference model accepts a row that repeats a column and follows the interface specification, section 4.6, and `repeat_columns` decodes the main code with repeated, tripled and cancelling entries against it in all three test builds, with records, frames and lane write counters equal to the model's. Its tables come from one placement rule per code, and a repeat that changes the parity part is not decoded end to end, because the encoder takes the inverse parity part from the case files. `bad_table` still treats a repeated column as a broken table and checks only that its jobs complete consistently. |
