@@ -207,12 +207,17 @@ class nyl_trk_env;
     draw_page(job, optimum, spread, rate, beats);
   endfunction
 
+  // Staged context, planes, columns and update enable
+  task stage_cfg(nyl_trk_job_t job);
+    reg_write(TrkRegJobCfg, {8'h0, job.cols, 3'h0, job.update, 2'h0, job.planes, job.ctx});
+  endtask
+
   // Submit the staged fields, expecting what the model expects
   task stage(nyl_trk_job_t job);
     bit burst;
     burst = $urandom_range(1) == 0;
     if (burst) apb.burst_begin();
-    reg_write(TrkRegJobCfg, {8'h0, job.cols, 3'h0, job.update, 2'h0, job.planes, job.ctx});
+    stage_cfg(job);
     reg_write(TrkRegJobLevel, {16'h0, job.min_err, job.read_offset});
     reg_write(TrkRegJobSoft0, {8'h0, job.soft_offset[2], job.soft_offset[1], job.soft_offset[0]});
     reg_write(TrkRegJobSoft1, {8'h0, job.soft_offset[5], job.soft_offset[4], job.soft_offset[3]});

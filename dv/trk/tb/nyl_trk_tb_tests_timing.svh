@@ -163,8 +163,7 @@ task automatic mix_run(nyl_trk_env env, string label, int planes[$], int cols[$]
                     1.5e-2, beats);
       env.fw.get();
       if (next == 0) env.stage(job);
-      else env.reg_write(TrkRegJobCfg, {8'h0, job.cols, 3'h0, job.update, 2'h0, job.planes,
-                                        job.ctx});
+      else env.stage_cfg(job);
       env.submit_staged(job, env.new_tag(), item);
       env.fw.put();
       if (item == null) begin
