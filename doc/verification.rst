@@ -1363,12 +1363,13 @@ points of the checkers were not counted in that run. On commit ``3a8f42f``,
 the report script, run with the decoder's arguments of ``make coverage`` over
 the data of every run of the CI list and of the unit tests, gave the same
 line and branch figures and all 83 cover points hit, 69 of the testbench and
-14 of the checkers. There
-``c_frozen_checked_after_flush`` was hit by ``early_decision`` (default),
-``code_limits`` (reduced), ``repeat_columns`` (default and reduced) and the
-``nyl_cnu`` unit test. The tracking engine's half of ``make coverage`` was
-not run on that commit. The two runs of ``abort_repeat`` in the list, added after
-that commit, hit it 14,251 and 10,273 times.
+14 of the checkers. The tracking engine's half of ``make coverage`` was not
+run on that commit. ``c_frozen_checked_after_flush`` then counted any
+checked write with a frozen lane after the first flush that dropped reads.
+It now needs the written column to be one whose count a flush cleared. On
+the reduced build it was hit 5,938 times by ``abort_repeat`` (seed 126), 139
+times by ``code_limits`` and 273 times by ``repeat_columns``, and not by
+``early_decision``, each run alone with ``make sim-run``.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded
