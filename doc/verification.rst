@@ -1312,8 +1312,8 @@ Cover point                       Checker                     Event             
 ``c_late_abort``                  ``nyl_out_checker``         Record pushed with its late-abort flag                ``abort_boundary``
 ``c_pass``                        ``nyl_out_checker``         Output beat with the pass flag                        ``reduced_smoke``
 ``c_frozen_checked_after_flush``  ``nyl_cnu_checker``         Write checked by ``a_frozen_decision_kept`` whose     ``abort_repeat``
-                                                              mask holds a lane that was frozen when read, after
-                                                              a flush that dropped counted reads (early-decision
+                                                              mask holds a lane that was frozen when read, to a
+                                                              column whose count a flush cleared (early-decision
                                                               builds)
 ================================  ==========================  ====================================================  ======================
 
