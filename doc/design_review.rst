@@ -546,8 +546,8 @@ layout check, and the rule on reset is in both interface specifications.
      - The checker clears its counts on the flush, which comes only when
        the pipeline is quiet. The other checkers' state was read for the
        same leak and already cleared on the flush or at the next job's
-       start. A cover point shows the frozen check on a written column
-       after a flush that dropped reads.
+       start. A cover point shows the frozen check on a write to a column
+       whose count a flush cleared.
      - ``abort_repeat`` (160 rounds of aborts, convergence and limit in
        mid-layer, failing at round 87 to 94 before the fix);
        ``c_frozen_checked_after_flush`` in ``make coverage``
