@@ -8,7 +8,8 @@
 function automatic bit port_test(string name);
   case (name)
     "smoke", "random_jobs", "back_to_back", "framing", "submit_refuse", "pop_empty",
-    "no_context", "lookup_updates", "one_column", "throughput", "latency", "gain_sweep":
+    "no_context", "lookup_updates", "one_column", "throughput", "throughput_mix", "latency",
+    "gain_sweep":
     return 1'b1;
     default: return 1'b0;
   endcase
