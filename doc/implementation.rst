@@ -46,10 +46,10 @@ port. The corners are WC (slow, setup) and BC (fast, hold). The macro
 Liberty files have one corner, which both corners use.
 
 The full-size synthesis of section 3, the layouts of section 4 and the
-engine's synthesis in section 6.2 were timed under earlier constraints. These
-gave every port 30 % of the period on each side and an output hold of 20 ps,
-timed the ports of each design against a fixed clock latency and did not time
-reset assertion.
+engine's first two synthesis runs in section 6.2 were timed under earlier
+constraints. These gave every port 30 % of the period on each side and an
+output hold of 20 ps, timed the ports of each design against a fixed clock
+latency and did not time reset assertion.
 
 2.1 Port budgets
 ----------------
@@ -118,15 +118,19 @@ The constraint file stops the run with an error when a budget lies outside
 0 to 1 - W, when a design lacks a port that the table lists for it, or when
 it holds a port of the table that is not listed for it.
 
-The eight layout units at their layout sizes (section 4) and the tracking
-engine were synthesized and timed under these constraints, with the
-constraint file of commit ``f7130ac``. The units ran through the flow one at
-a time with the configuration and the timing script of the project, and the
-engine through ``make synth-trk``. Their standard cell counts, worst setup
-slack and worst path at WC are given in the table below. Every path through
-a unit has at least 1.35 times its synthesized delay between its budgets,
-the least being ``jobq_ingest_job`` to ``ingest_jobq_job_ready`` in
-``nyl_ingest`` (672.7 ps of 911.4 ps).
+The eight layout units at their layout sizes (section 4) were synthesized
+and timed under these constraints, with the constraint file of commit
+``f7130ac``, one at a time through the flow with the configuration and the
+timing script of the project. The tracking engine was run through ``make
+synth-trk`` on commit ``521fe43``, with the page register of its input unit
+and the current constraint file, whose only change since ``f7130ac`` is the
+input hold of 20 ps. On the sources before the page register (those of
+commit ``92f77fd``) and the constraint file of ``f7130ac`` the engine had
+37,279 cells, with +172.7 ps of setup slack at WC and +768.3 ps at BC. The
+standard cell counts, worst setup slack and worst path at WC are given in
+the table below. Every path through a unit has at least 1.35 times its
+synthesized delay between its budgets, the least being ``jobq_ingest_job``
+to ``ingest_jobq_job_ready`` in ``nyl_ingest`` (672.7 ps of 911.4 ps).
 
 ==================  ======  =========  =========  ==========================================================
 Design              Cells   Setup, WC  Setup, BC  Worst path at WC
@@ -139,7 +143,7 @@ Design              Cells   Setup, WC  Setup, BC  Worst path at WC
 ``nyl_sched``       13,902  +370.9 ps  +585.6 ps  ``term_verdict_valid`` to ``sched_term_perr_valid``
 ``nyl_term``        1,279   +124.7 ps  +199.9 ps  Flop to ``term_verdict``
 ``nyl_cnu``         23,565  +372.6 ps  +620.3 ps  Flop to ``cnu_term_flip``
-``nyl_trk_top``     37,279  +172.7 ps  +768.3 ps  ``s_axis_tdata`` to a popcount stage flop
+``nyl_trk_top``     38,172  +166.0 ps  +760.4 ps  ``s_axis_tdata`` to a popcount stage flop
 ==================  ======  =========  =========  ==========================================================
 
 2.2 Clock latency
@@ -846,34 +850,49 @@ synthesis figures below do not depend on it.
 
 ``make synth-trk`` synthesizes the engine as one flat netlist and times it
 before placement, with the clock ideal and no wire load. The results are
-given in the table below, for the first sources (commit ``1f414b6``) and for
-the sources after the estimator was made serial and the input unit counts
-each plane as it arrives (commit ``aeea192``). Both runs came before the
-current constraints, under which the engine's figures are those of section
-2.1.
+given in the table below, for the current sources under the current
+constraints (commit ``521fe43``), for the first sources (commit ``1f414b6``)
+and for the sources after the estimator was made serial and the input unit
+counts each plane as it arrives (commit ``aeea192``). The two earlier runs
+came before the current constraints and gave every input 0.30 P where it now
+takes 0.50 P (section 2.1).
 
-=========================================  ==========================  ==========================
-Figure                                     ``1f414b6``                 ``aeea192``
-=========================================  ==========================  ==========================
-Standard cells                             53,430                      41,010
-Macros                                     2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``
-Cells counted against the layout limit     53,432                      41,012
-Area, cells                                7,173.7 um2                 5,575.2 um2
-Area, macros                               561.8 um2                   561.8 um2
-Worst setup slack, WC                      +626.4 ps                   +683.4 ps
-Worst setup slack, BC                      +1,253.0 ps                 +1,275.1 ps
-Worst hold slack, WC (not judged)          +53.8 ps                    +36.1 ps
-Worst hold slack, BC (not judged)          +20.5 ps                    +18.2 ps
-Ports without a minimum or maximum delay   none (330 in, 47 out)       none (330 in, 47 out)
-Flow time                                  334 s                       199 s
-=========================================  ==========================  ==========================
+=========================================  ==========================  ==========================  ==========================
+Figure                                     ``521fe43``                 ``1f414b6``                 ``aeea192``
+=========================================  ==========================  ==========================  ==========================
+Standard cells                             38,172                      53,430                      41,010
+Macros                                     2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``
+Cells counted against the layout limit     38,174                      53,432                      41,012
+Area, cells                                5,114.1 um2                 7,173.7 um2                 5,575.2 um2
+Area, macros                               561.8 um2                   561.8 um2                   561.8 um2
+Worst setup slack, WC                      +166.0 ps                   +626.4 ps                   +683.4 ps
+Worst setup slack, BC                      +760.4 ps                   +1,253.0 ps                 +1,275.1 ps
+Worst hold slack, WC (not judged)          +33.8 ps                    +53.8 ps                    +36.1 ps
+Worst hold slack, BC (not judged)          +9.0 ps                     +20.5 ps                    +18.2 ps
+Ports without a minimum or maximum delay   none (330 in, 47 out)       none (330 in, 47 out)       none (330 in, 47 out)
+Flow time                                  83 s                        334 s                       199 s
+=========================================  ==========================  ==========================  ==========================
 
-Timing passes at both corners, and the target fails on the cell count
-alone, which is above the layout limit in both runs. The worst setup path of
-the second run starts where that of the first does (``paddr[1]`` to the
-offer register of the input unit, +683.4 ps). The worst setup paths of each port
-group and the worst path between flops of the first run are given in the
-table below, at WC.
+On commit ``521fe43`` ``make synth-trk`` passes both checks, with 93 s of
+wall time on two cores beside a layout and a full-size synthesis. Its worst
+setup path runs from ``s_axis_tdata[136]`` through the lane masks of the
+input unit into a group sum flop of its fourth popcount
+(``u_hist.u_count.gen_popcount[3].u_pop.group_s1[19]``). It has 25 cells,
+none of them buffers, and takes 1,116.8 ps after the input delay of
+1,302.0 ps (a + W at the default budget). Every path below +311.0 ps runs
+from ``s_axis_tdata`` into a popcount group sum flop, and the next runs from
+``paddr[1]`` into a job queue entry. At BC the worst setup path is the same
+(+760.4 ps). The worst hold paths at BC run from output flops to ``irq``,
+``lkp_rsp_valid`` and ``pslverr`` (+9.0 ps against the output hold of
+40 ps), and from ``lkp_ctx`` to the read address pins of the table macros
+(+20.2 ps).
+
+In the two earlier runs timing passes at both corners, and the target fails
+on the cell count alone, which is above the layout limit. The worst setup
+path of the second run starts where that of the first does (``paddr[1]`` to
+the offer register of the input unit, +683.4 ps). The worst setup paths of
+each port group and the worst path between flops of the first run are given
+in the table below, at WC.
 
 =============================  =======================================  ===========
 Start point                    End point                                Slack
@@ -926,17 +945,16 @@ Unit                  Flops  Largest registers
 6.3 Layout
 ----------
 
-On commit ``92f77fd`` the cell count check of ``make synth-trk`` reads
-37,281 cells, under the layout limit of 40,000, and the worst setup slack is
-+693.5 ps at WC and +1,289.1 ps at BC (Nylon-LDPC Read-Threshold Tracking
-Engine Microarchitecture, section 5). The sources of section 6.2 were above
-the limit.
-``make pnr-trk`` has not been run on these sources, so the engine has no
-layout and no placement, clock tree or routing figure. The flow's
-``floorplan`` target was run once in the ``synth-trk`` work folder, on
+On commit ``521fe43`` the cell count check of ``make synth-trk`` reads
+38,174 cells, under the layout limit of 40,000, and the worst setup slack is
++166.0 ps at WC and +760.4 ps at BC under the current constraints (section
+6.2). The sources of the two earlier runs of section 6.2 were above the
+limit. ``make pnr-trk`` has not been run on sources under the limit, so the
+engine has no layout and no placement, clock tree or routing figure. The
+flow's ``floorplan`` target was run once in the ``synth-trk`` work folder, on
 commit ``a5793e5`` with the netlist of the first sources (53,430 cells), to
 check the configuration, and the flow accepted it. That floorplan is given
-in the table below. The netlist of ``92f77fd``, about 30 % smaller, has not
+in the table below. The netlist of ``521fe43``, about 29 % smaller, has not
 been floorplanned.
 
 =========================  ==============================================================
@@ -954,13 +972,15 @@ violations. They are the recovery checks of the flops with asynchronous
 reset, whose synchronized reset is one unbuffered net until placement
 buffers it (section 2). The step leaves them and ends normally.
 
-A layout will need the following from the integrator:
+After routing, the timing script times each corner against the midpoint of
+the engine's own clock tree (section 2.2), so the estimate of 150 ps only
+sets the timing before the tree. A layout will need the following from the
+integrator:
 
-* a check of the measured clock tree in ``nyl_route_clock_latency.rpt``
-  against the 150 ps taken in the constraints,
-* hold repair at the table macros, whose write data and enable pins are
-  driven straight from flops and met hold by 20.5 ps before the tree on the
-  first sources,
+* hold repair at the outputs, which must hold for 40 ps and did so with
+  9.0 ps to spare at BC before the tree on commit ``521fe43``, and at the
+  table macros, whose write data and enable pins are driven straight from
+  flops and met hold by 20.5 ps before the tree on the first sources,
 * a work folder outside the build folder where space is short
   (``TRK_PNR_WORK``).
 
@@ -976,7 +996,7 @@ Target              Simulator  Start state                                  Test
 ==================  =========  ===========================================  ==============================
 ``gls-trk-x``       Icarus     Every flop and macro word unknown            Reset, registers, context, one
                                                                             hard-read job
-``gls-trk-top``     Verilator  Flops and macro words random                 The 22 top-level runs of
+``gls-trk-top``     Verilator  Flops and macro words random                 The 24 top-level runs of
                                                                             ``dv/trk/gls/gls.list``
 ==================  =========  ===========================================  ==============================
 
@@ -1001,67 +1021,78 @@ under ``NYL_NETLIST``, with the platform's flop cells replaced by the models
 of ``dv/gls`` as in the decoder's netlist build. The testbench then checks
 at the ports only, and lookup results are checked against the offsets each
 context took, in order (tracking engine verification document, section
-3.6). A test that needs the internal signals or the fault hook fails at its
-start. The list holds the 15 runs of the default build in the engine's test
-list that read no internal signal and inject no fault, each with its seed
-there, and the 7 runs of the minimal build of the same tests, with their
-seeds, on the same netlist. The runs take ``TRK_GLS_JOBS`` jobs (2 by
-default) through ``dv/tools/run_tests.py``, and a run passes on a clean exit
-whose last result line is ``TEST PASSED``.
+3.6). The netlist build fails at its start every test that it does not
+list as reading no internal signal. The list holds the 15 runs of the
+default build in the engine's test list that read no internal signal and
+inject no fault, each with its seed there, the 7 runs of the minimal build
+of the same tests, with their seeds, on the same netlist, and the two runs
+of ``throughput_mix`` in the default build (seeds 71 and 73).
+``throughput_mix`` reads no internal signal under ``NYL_NETLIST``, but the
+netlist build does not list it, so both of its runs fail at their start.
+The runs take ``TRK_GLS_JOBS`` jobs (2 by default) through
+``dv/tools/run_tests.py``, and a run passes on a clean exit whose last
+result line is ``TEST PASSED``.
 
-The results of the steps of ``make gls-trk`` on commit ``f505ac9`` are
-given in the table below, each run through its own target. The netlist came
-from ``make synth-trk`` on the same RTL (41,010 cells, +683.4 ps WC and
-+1,275.1 ps BC setup slack, section 6.2). Wall times were taken on the
-shared machine with other jobs running.
+The results of the steps of one ``make gls-trk TRK_GLS_JOBS=2`` on commit
+``521fe43`` are given in the table below. The netlist came from ``make
+synth-trk`` on the same commit (section 6.2). The target fails in
+``gls-trk-top`` on the two ``throughput_mix`` runs and took 1 min 17 s of
+wall time, on the shared machine beside a layout and a full-size synthesis.
 
 ======================================  =====================================================  =========
 Step                                    Result                                                 Wall time
 ======================================  =====================================================  =========
-``gls-trk-x``                           Pass, 1,279 ns simulated, no unknown control output,   2 min 57 s
+``gls-trk-x``                           Pass, 1,268 ns simulated, no unknown control output,   6 s
                                         ``prdata`` and the lookup response known while idle
-Verilator build of the top-level        No warning, 22 MB of C++                               3 min 24 s
+Verilator build of the top-level        No warning, 25 MB of C++                               53 s
 testbench
-``gls-trk-top``                         22 of 22 runs pass                                     2 min 35 s
+``gls-trk-top``                         Fails, 22 of 24 runs pass, both ``throughput_mix``     18 s
+                                        runs fail at their start
 ======================================  =====================================================  =========
 
 The runs of ``gls-trk-top`` are given in the table below. Records are the
 records popped and compared with the model, and lookups the lookup results
-checked against the contexts' offsets.
+checked against the contexts' offsets. The 22 runs that pass popped 2,613
+records, checked 151,315 lookups and took 311,752 cycles. Both
+``throughput_mix`` runs stop at cycle 9 with "test throughput_mix needs the
+RTL build".
 
 ==================  ====  =======  =====================  =======  ======  =========
 Test                Seed  Records  Frames (1/2/3 planes)  Lookups  Cycles  Wall time
 ==================  ====  =======  =====================  =======  ======  =========
-``random_jobs``     1     320      115/97/108             11,587   30,407  46 s
-``random_jobs``     16    320      97/124/99              11,590   29,311  42 s
-``random_jobs``     17    320      100/122/98             14,900   36,026  48 s
-``throughput``      13    96       32/32/32               0        17,414  17 s
-``lookup_updates``  9     120      46/38/36               10,884   11,353  10 s
-``lookup_updates``  19    120      36/51/33               9,218    9,671   10 s
-``latency``         14    30       10/10/10               13,193   13,570  9 s
-``back_to_back``    3     96       32/32/32               1,962    11,423  6 s
-``gain_sweep``      15    48       16/16/16               0        15,038  7 s
-``one_column``      12    96       32/32/32               0        11,155  4 s
-``framing``         4     54       19/19/16               6,034    8,523   10 s
-``no_context``      7     30       8/15/7                 7,052    7,367   4 s
-``submit_refuse``   5     8        1/7/0                  0        6,980   5 s
-``pop_empty``       6     3        1/1/1                  0        5,012   3 s
-``smoke``           2     6        2/2/2                  67       6,191   3 s
-``random_jobs``     22    320      102/113/105            11,522   28,333  27 s
-``random_jobs``     24    320      120/96/104             18,405   31,306  28 s
-``lookup_updates``  30    120      39/48/33               9,137    9,590   5 s
-``back_to_back``    25    96       32/32/32               2,029    11,307  6 s
-``framing``         26    54       16/21/17               553      7,656   6 s
-``no_context``      27    30       10/8/12                7,096    7,411   3 s
-``smoke``           21    6        2/2/2                  65       4,972   2 s
+``random_jobs``     1     320      106/104/110            15,775   27,108  3.5 s
+``random_jobs``     16    320      111/109/100            15,874   26,845  3.5 s
+``random_jobs``     17    320      111/119/90             18,117   30,384  3.8 s
+``throughput``      13    96       32/32/32               0        15,556  1.8 s
+``lookup_updates``  9     120      45/34/41               10,858   11,329  1.0 s
+``lookup_updates``  19    120      42/36/42               11,610   12,089  1.1 s
+``latency``         14    30       10/10/10               14,057   14,420  1.7 s
+``back_to_back``    3     96       32/32/32               2,218    11,916  1.4 s
+``gain_sweep``      15    48       16/16/16               0        13,669  1.4 s
+``one_column``      12    96       32/32/32               0        11,475  1.0 s
+``framing``         4     54       15/19/20               487      8,002   0.8 s
+``no_context``      7     30       12/7/11                7,136    7,451   0.7 s
+``submit_refuse``   5     8        1/7/0                  0        6,930   0.6 s
+``pop_empty``       6     3        1/1/1                  0        5,790   0.5 s
+``smoke``           2     6        2/2/2                  57       5,377   0.6 s
+``random_jobs``     22    320      108/94/118             17,277   29,334  3.9 s
+``random_jobs``     24    320      103/109/108            18,079   30,967  4.1 s
+``lookup_updates``  30    120      38/46/36               9,938    10,398  1.0 s
+``back_to_back``    25    96       32/32/32               2,150    12,219  1.5 s
+``framing``         26    54       23/18/13               528      7,690   0.8 s
+``no_context``      27    30       7/8/15                 7,082    7,397   0.7 s
+``smoke``           21    6        2/2/2                  72       5,406   0.5 s
+``throughput_mix``  71    -        -                      -        -       0.0 s
+``throughput_mix``  73    -        -                      -        -       0.0 s
 ==================  ====  =======  =====================  =======  ======  =========
 
-The figures that these tests measure at the ports on the netlist are at
-most 2 input cycles lost between frames of 16 columns or more, a
-record at most 50 cycles after TLAST (read resolution 4 cycles) and at most
-8, 32 and 39 cycles lost after one-column frames of one, two and three
-planes, each within its limit.
+The figures that these tests measure at the ports on the netlist are no
+input cycle lost between frames of 16 columns or more (limit 2), a record at
+most 50 cycles after TLAST (read resolution 4 cycles, limit 100) and at
+most 11, 35 and 42 cycles lost after one-column frames of one, two and three
+planes (limits 12, 36 and 43).
 
 Not covered at gate level: timing, a routed netlist, the bound checkers,
-aborts, context writes that meet a job, events that meet a register access,
-reset during traffic and parity faults.
+frames of mixed plane counts back to back (``throughput_mix``), aborts,
+context writes that meet a job, events that meet a register access, reset
+during traffic and parity faults.

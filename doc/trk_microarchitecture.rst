@@ -346,10 +346,15 @@ With the register unit split and its queue trimmed as well (commit
 ``92f77fd``), the check reads 37,281 cells, with +693.5 ps at WC and
 +1,289.1 ps at BC. The trim removes 98 flops but adds cells in the flattened
 run, because the offer is now read from its queue entry through a
-multiplexer. With the page register of the input unit (section 4.2), the
-check reads 38,174 cells (38,172 in the summary), with +686.8 ps at WC and
-+1,281.2 ps at BC. The worst WC path runs from ``s_axis_tdata`` through the
-lane masks to a group sum register of a popcount.
+multiplexer. With the page register of the input unit (section 4.2,
+commit ``f455b2a``), the check reads 38,174 cells (38,172 in the summary),
+with +686.8 ps at WC and +1,281.2 ps at BC under the earlier port
+constraints. Under the current constraints (Nylon-LDPC Implementation on
+ASAP7, section 2), where every input arrives 0.50 P after the clock edge
+instead of 0.30 P, the same sources on commit ``521fe43`` give the same cell
+counts, with +166.0 ps at WC and +760.4 ps at BC. In both runs the worst WC
+path runs from ``s_axis_tdata`` through the lane masks to a group sum
+register of a popcount.
 
 The cells and flops of each unit are given in the table below. They come
 from the same flow with the hierarchy kept (``SYNTH_HIERARCHICAL=1``), on
