@@ -180,12 +180,15 @@ reset synchronizer. The reset constraints are given in the table below.
 Design                          Maximum delay      Minimum  False paths from ``rst_n``
 ==============================  =================  =======  ===============================================
 ``nyl_top``, ``nyl_trk_top``    260.4 ps (0.10 P)  20 ps    Release (rising edge), flop data pins
-A unit                          781.2 ps (0.30 P)  20 ps    Flop data pins, outputs other than the block's
+A unit                          651.0 ps (0.25 P)  20 ps    Flop data pins, outputs other than the block's
 ==============================  =================  =======  ===============================================
 
-A unit's ``rst_n`` is the synchronized reset. Its 0.30 P is the block's
-0.10 P and 0.20 P for the clear-to-output delay of the synchronizer and the
-reset distribution of the top level, which is a budget of the top level.
+A unit's ``rst_n`` is the synchronized reset. Its 0.25 P is the block's
+0.10 P and 0.15 P (390.6 ps) for the clear-to-output delay of the
+synchronizer and the reset distribution of the top level, which is a budget
+of the top level. A unit then has 0.30 P (781.2 ps) from its ``rst_n`` to a
+block output of the default budget, for its reset tree, the clear arc of
+the flop and the buffers after it.
 Every flop that the clear reaches is held in reset, so the paths from
 ``rst_n`` to flop data pins are false, and an output that only feeds other
 units reaches flops held in reset. The outputs of the block are ``prdata``,

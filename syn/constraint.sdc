@@ -170,7 +170,7 @@ set_load 4 [all_outputs]
 # Every flop the clear reaches is held in reset, so only the paths to outputs
 # are timed, and those through the clear arcs only on the routed design.
 set reset_block  [expr {0.10 * $clk_period}]
-set reset_unit   [expr {0.30 * $clk_period}]
+set reset_unit   [expr {0.25 * $clk_period}]
 
 # The timer counts the asynchronous pins among the data pins. They are left
 # out, so the recovery and removal checks of a unit's reset stay timed.
@@ -196,7 +196,9 @@ if {$design in {nyl_top nyl_trk_top}} {
   set_false_path -rise_from [get_ports rst_n]
 } else {
   # A unit's rst_n is the synchronized reset. Its budget adds the
-  # synchronizer's clear-to-output and the top-level distribution (0.20 P).
+  # synchronizer's clear-to-output and the top-level distribution (0.15 P),
+  # which leaves a unit 0.30 P for its reset tree, the clear arc and the hold
+  # buffers of an output.
   set_input_delay -clock clk_io -max $reset_unit [get_ports rst_n]
 
   # Outputs that only feed other units reach flops held in reset
