@@ -1028,19 +1028,18 @@ context took, in order (tracking engine verification document, section
 list as reading no internal signal. The list holds the 15 runs of the
 default build in the engine's test list that read no internal signal and
 inject no fault, each with its seed there, the 7 runs of the minimal build
-of the same tests, with their seeds, on the same netlist, and the two runs
-of ``throughput_mix`` in the default build (seeds 71 and 73).
-``throughput_mix`` reads no internal signal under ``NYL_NETLIST``, but the
-netlist build does not list it, so both of its runs fail at their start.
-The runs take ``TRK_GLS_JOBS`` jobs (2 by default) through
+of the same tests, with their seeds, on the same netlist, and the three runs
+of ``throughput_mix`` (seeds 71 and 73 of the default build and 72 of the
+minimal build), which reads no internal signal under ``NYL_NETLIST``. The
+runs take ``TRK_GLS_JOBS`` jobs (2 by default) through
 ``dv/tools/run_tests.py``, and a run passes on a clean exit whose last
 result line is ``TEST PASSED``.
 
 The results of the steps of one ``make gls-trk TRK_GLS_JOBS=2`` on commit
-``521fe43`` are given in the table below. The netlist came from ``make
-synth-trk`` on the same commit (section 6.2). The target fails in
-``gls-trk-top`` on the two ``throughput_mix`` runs and took 1 min 17 s of
-wall time, on the shared machine beside a layout and a full-size synthesis.
+``c270568`` are given in the table below. The netlist came from ``make
+synth-trk`` on commit ``521fe43`` (section 6.2), whose engine sources are the
+same. The target passed in 1 min 29 s of wall time, on the shared machine
+beside a layout and a full-size synthesis.
 
 ======================================  =====================================================  =========
 Step                                    Result                                                 Wall time
@@ -1049,16 +1048,13 @@ Step                                    Result                                  
                                         ``prdata`` and the lookup response known while idle
 Verilator build of the top-level        No warning, 25 MB of C++                               53 s
 testbench
-``gls-trk-top``                         Fails, 22 of 24 runs pass, both ``throughput_mix``     18 s
-                                        runs fail at their start
+``gls-trk-top``                         Pass, 25 of 25 runs                                    30 s
 ======================================  =====================================================  =========
 
 The runs of ``gls-trk-top`` are given in the table below. Records are the
 records popped and compared with the model, and lookups the lookup results
-checked against the contexts' offsets. The 22 runs that pass popped 2,613
-records, checked 151,315 lookups and took 311,752 cycles. Both
-``throughput_mix`` runs stop at cycle 9 with "test throughput_mix needs the
-RTL build".
+checked against the contexts' offsets. The 25 runs popped 3,696 records,
+checked 178,848 lookups and took 402,905 cycles.
 
 ==================  ====  =======  =====================  =======  ======  =========
 Test                Seed  Records  Frames (1/2/3 planes)  Lookups  Cycles  Wall time
@@ -1085,8 +1081,9 @@ Test                Seed  Records  Frames (1/2/3 planes)  Lookups  Cycles  Wall 
 ``framing``         26    54       23/18/13               528      7,690   0.8 s
 ``no_context``      27    30       7/8/15                 7,082    7,397   0.7 s
 ``smoke``           21    6        2/2/2                  72       5,406   0.5 s
-``throughput_mix``  71    -        -                      -        -       0.0 s
-``throughput_mix``  73    -        -                      -        -       0.0 s
+``throughput_mix``  71    361      122/127/112            7,306    30,139  4.0 s
+``throughput_mix``  73    361      123/113/125            7,525    30,263  4.1 s
+``throughput_mix``  72    361      120/118/123            12,702   30,751  4.1 s
 ==================  ====  =======  =====================  =======  ======  =========
 
 The figures that these tests measure at the ports on the netlist are no

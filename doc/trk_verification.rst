@@ -387,7 +387,8 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``submit_refuse``, ``pop_empty``,
                                                      ``no_context``, ``lookup_updates``,
                                                      ``one_column``, ``throughput``,
-                                                     ``latency``, ``gain_sweep``
+                                                     ``throughput_mix``, ``latency``,
+                                                     ``gain_sweep``
 Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
                                                      ``abort_traffic``
 Not run, reads the table's write port                ``write_sweep``, ``reset``

@@ -305,7 +305,7 @@ measurement's own pages through the engine (`measure_pages`).
 | Engine share of `make mutants` with 8 jobs, from an empty object cache, beside a layout (commit `4f249ce`) | 402 s of wall time, 873 s of CPU time, 30 of 30 killed | | `make mutants-trk MUTANT_JOBS=8` |
 | Synthesis at 2,604 ps under the current constraints, worst setup slack WC and BC (commit `521fe43`) | +166.0 ps (`s_axis_tdata` to a popcount group sum flop), +760.4 ps | at least 0 | `make synth-trk` |
 | Cells after synthesis (commit `521fe43`) | 38,174 in the cell check (38,172 in the timing summary) | under 40,000 | `make synth-trk` |
-| Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 24 runs of `dv/trk/gls/gls.list` with port checks against the model (commit `521fe43`) | Icarus passes, 22 of 24 pass (2,613 records, 151,315 lookups, 311,752 cycles), both `throughput_mix` runs fail at their start (see the known issues) | all pass | `make gls-trk` |
+| Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 25 runs of `dv/trk/gls/gls.list` with port checks against the model (commit `c270568`, netlist of `521fe43`) | Icarus passes, 25 of 25 pass (3,696 records, 178,848 lookups, 402,905 cycles) | all pass | `make gls-trk` |
 
 ## Known issues
 
@@ -332,7 +332,7 @@ fails, or a weakness found in review, with its reason.
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
 | Tracking engine not laid out | `make synth-trk` on commit `521fe43`, under the current constraints, counts 38,174 cells, under the 40,000 that a whole layout may take, with worst setup slack of +166.0 ps at WC and +760.4 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The same sources had +686.8 ps at WC under the earlier constraints (commit `f455b2a`). The loss comes from the inputs, which now arrive 0.50 P after the edge instead of 0.30 P, and the worst path runs from `s_axis_tdata` through the lane masks into a popcount. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register, its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,264 more. The register unit's split and the trim of its queue (98 flops fewer, the offer read from its queue entry) added about 530 cells in the flattened run, and the page register's return, which lets a frame of 16 columns or more be counted while a page waits for the estimator, 893 more. One layout at a time held the machine, and the decoder's job queue took it. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
-| Tracking engine gate-level runs cover the port-level tests only, and `make gls-trk` fails | On commit `521fe43` the Icarus run and 22 of the 24 Verilator runs of `make gls-trk` pass, and the two runs of `throughput_mix` (seeds 71 and 73) fail at their start with "test throughput_mix needs the RTL build". The test reads no probe under `NYL_NETLIST`, but the netlist build of the testbench runs only the tests it lists as port-level, and `throughput_mix` is not among them, so the mixed plane counts have not been run on a netlist. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `reset` and `parity` cannot run on a netlist. Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of the same commit (38,174 cells). |
+| Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes on commit `c270568`. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `reset` and `parity` cannot run on a netlist. Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of commit `521fe43` (38,174 cells), whose engine sources are the same. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with 1,292 ps of setup slack). |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
