@@ -225,44 +225,50 @@ address pins of the Q FIFO (45 tiles) and the read pins of the sign memory
 (Nylon-LDPC Microarchitecture, section 2), and each code table tile takes its
 own registered write enable and mask.
 
-``make synth`` passes on commit ``471a5f6``, whose decoder sources are the
-final ones. Its results are given in the table below, with those of the
-previous full-size run on the sources with the scheduler's column counts,
-which came before the poisoned layer visits of the check node unit, the
-reset job and token registers of ``nyl_ingest``, the payload check of the
-``CODE_CFG`` write, the shared pin copy loop of the one-read one-write memory
-wrapper, the removal of that wrapper's shared write registers from its macro
-variant, the code table clearing after reset and the copy A shift check of
-the scheduler.
+``make synth`` passes under the current constraints (section 2) on commit
+``9142e0f``, whose decoder sources are the final ones. Its results are given
+in the table below, with those of the run on commit ``471a5f6``, the same
+decoder sources under the earlier constraints. The current constraints
+differ from those of ``9142e0f`` only in the minimum input delay (20 ps
+instead of 40 ps), which changes no setup figure and only the hold figures,
+which are not judged here, and in a unit's reset budget, which
+``nyl_top`` does not take.
 
 =========================================  =============================  =============================
-Figure                                     Final sources                  Scheduler counts
+Figure                                     Current constraints            Earlier constraints
 =========================================  =============================  =============================
-Standard cells                             526,802                        530,631
+Standard cells                             526,802                        526,802
 Macros                                     315 ``fakeregfile_128x64``,    315 ``fakeregfile_128x64``,
                                            17 ``fakeram7_64x256``         17 ``fakeram7_64x256``
-Area, cells                                63,737.9 um2                   64,171.1 um2
+Area, cells                                63,737.9 um2                   63,737.9 um2
 Area, macros                               114,935.9 um2                  114,935.9 um2
-Area, total                                178,673.9 um2                  179,107.0 um2
-Worst setup slack, WC                      +862.6 ps                      +841.4 ps
-Worst setup slack, BC                      +1,366.6 ps                    +1,353.6 ps
+Area, total                                178,673.9 um2                  178,673.9 um2
+Worst setup slack, WC                      +341.8 ps                      +862.6 ps
+Worst setup slack, BC                      +845.8 ps                      +1,366.6 ps
 Worst hold slack, WC (not judged)          +43.5 ps                       +43.5 ps
 Worst hold slack, BC (not judged)          -1.9 ps                        -1.9 ps
 Ports without a minimum or maximum delay   none (322 in, 303 out)         none (322 in, 303 out)
-Flow time                                  10,642 s                       3,441 s
-Wall time of ``make synth``                182 min                        62 min
-Peak memory                                2.97 GB                        not recorded
+Flow time                                  1,967 s, of which 1,022 s      10,642 s
+                                           stopped
+Wall time of ``make synth``                34 min, of which 17 min        182 min
+                                           stopped
+Peak memory                                3.06 GiB                       2.97 GB
 =========================================  =============================  =============================
 
-The final run shared the machine with a layout, simulation builds and
-synthesis runs, at a lower scheduling priority than the layout, so its flow
-and wall times are far above those of a run alone. Its worst setup path runs
-from the ``paddr`` port to a slot descriptor of the job queue.
+The current run was stopped for 17 minutes while a CI run used the machine,
+and shared it with a layout for the rest. Its worst setup path runs from
+the ``paddr`` port, which now arrives at 0.50 P, to a slot descriptor of the
+job queue, and the paths behind it to the fence table and slot valid bits
+of the same queue (+375.9 ps and +383.3 ps).
 
-A run before the scheduler's column counts had 521,937 cells and +896.1 ps
-of setup slack at WC, with a peak memory of 3.07 GiB. The flow time of the
-run with the column counts is that of a machine loaded about three times
-over. Its worst setup path ran from the ``pwdata`` port to a slot descriptor
+The run under the earlier constraints shared the machine with a layout,
+simulation builds and synthesis runs, at a lower scheduling priority than
+the layout, so its flow and wall times are far above those of a run alone.
+
+An earlier run on the sources with the scheduler's column counts had
+530,631 cells and +841.4 ps at WC, and one before those counts 521,937 cells
+and +896.1 ps of setup slack at WC, with a peak memory of 3.07 GiB. The run
+with the column counts had its worst setup path ran from the ``pwdata`` port to a slot descriptor
 of the job queue, and its worst path inside the block from ``u_core.u_cnu.op_s2`` to the address pins of the
 magnitude memory (+903.1 ps), and every other path that started at a flop
 had at least +993.6 ps.

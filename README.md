@@ -56,7 +56,7 @@ completion record per job in an in-order completion queue.
 ## Status
 
 Every feature above is built and tested at the top level, and full-size
-synthesis meets the 2,604 ps clock. The block is not yet released, because
+synthesis meets the 2,604 ps clock under the current constraints. The block is not yet released, because
 `make pnr` does not pass every unit (see the known issues), and the `ID`
 register keeps its pre-release value 0x4E594C01. The read-threshold tracking
 engine is built and tested at its own top level, with its model, proofs,
@@ -201,16 +201,17 @@ RTL matches the model bit for bit, including the three write counters, in the
 `early_decision` and `throughput` tests of `make test`.
 
 The implementation figures below are at one clock of 2,604 ps. Full-size
-synthesis is timed on the netlist before placement. The full-size synthesis
-and layout figures were measured under earlier port constraints (see the
-known issues). The layout runs take one unit each, because the reduced top
-(about 94,000 cells) is over the 40,000 cells that one run may take.
-`doc/implementation.rst` gives the details.
+synthesis is timed on the netlist before placement, under the current
+constraints. The layout rows that name no constraints were measured under
+earlier port constraints (see the known issues). The layout runs take one
+unit each, because the reduced top (about 94,000 cells) is over the 40,000
+cells that one run may take. The implementation specification (Nylon-LDPC
+Implementation on ASAP7) gives the details.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Full-size synthesis (default build) on `471a5f6`: cells, area | 526,802 cells, 178,673.9 um2 (63,737.9 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 10,642 s of flow time and 182 min of wall time on a shared machine, 2.97 GB peak | | `make synth` |
-| Worst setup slack at the slow and fast corners, full size, on `471a5f6` | +862.6 ps WC (`paddr` to a job queue slot descriptor), +1,366.6 ps BC; +841.4 ps WC before the last seven changes of the decoder; -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
+| Full-size synthesis (default build) on `9142e0f`, current constraints: cells, area | 526,802 cells, 178,673.9 um2 (63,737.9 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 1,967 s of flow time of which 1,022 s stopped beside a CI run, 3.06 GiB peak | | `make synth` |
+| Worst setup slack at the slow and fast corners, full size, on `9142e0f`, current constraints | +341.8 ps WC (`paddr`, arriving at 0.50 P, to a job queue slot descriptor), +845.8 ps BC; +862.6 ps WC on the same decoder sources under the earlier constraints (`471a5f6`); -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
 | `nyl_code_table` alone at full size, ports budgeted as for units: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
 | Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
 | Worst setup slack at the slow corner inside the block, full size, run with the column counts | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
