@@ -154,6 +154,11 @@ endif
 # Timing repair
 # -----------------------------------------------------------------------------
 
+# The platform's own setup file is sourced from this one, which also has the
+# clear arcs of the flops timed after placement. The platform's configuration
+# is read after this file and sets its own, so this one overrides it.
+override export PLATFORM_TCL = $(NYL_SYN)/platform.tcl
+
 # Hold is repaired with 20 ps to spare, because the repair works from
 # estimated parasitics and the routed design is timed with extracted ones.
 # Without it the first layout of nyl_term ended 12 ps short at BC on paths
