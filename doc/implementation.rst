@@ -206,10 +206,13 @@ synchronizer's output flop, which the timer lets fall at a clock edge,
 although it only falls with the clear.
 
 Assertion reaches an output through the clear or preset arc of a flop, which
-the timer skips unless ``sta_preset_clear_arcs_enabled`` is set. The timing
-script sets it on routed designs only, because before placement the reset is
-one unbuffered net. Recovery and removal are left out after synthesis for
-the same reason.
+the timer skips unless ``sta_preset_clear_arcs_enabled`` is set. Before
+placement the reset is one unbuffered net, so the flow sets it only from the
+placed design on, in ``syn/platform.tcl``, which every flow step sources.
+The repairs after placement, clock tree synthesis and global routing then
+time those paths, and the timing script times them on the routed design.
+They are not timed after synthesis, and neither are recovery and removal,
+for the same reason.
 
 3. Synthesis
 ============
