@@ -577,7 +577,8 @@ layout check, and the rule on reset is in both interface specifications.
      - While peers run, ``rst_n`` is asserted from a flop on ``clk`` within
        0.10 P of the edge. The path through the synchronizer's clear and
        the reset tree to the block's outputs is timed through the clear
-       arcs on the routed design, and a unit's reset input takes 0.25 P.
+       arcs, and repaired by the flow, from the placed design on. A unit's
+       reset input takes 0.25 P.
      - Reset section of the layout check in ``make pnr-U`` and ``make
        pnr-trk``
    * - 31
