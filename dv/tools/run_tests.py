@@ -8,6 +8,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import select
 import subprocess
 import sys
 import threading
@@ -79,7 +80,9 @@ class Slots:
                 auth = flag.split("=", 1)[1]
         try:
             if auth.startswith("fifo:"):
-                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR)
+                # An open of its own, so a token taken by another reader
+                # after the select leaves the read empty instead of blocked
+                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
             elif "," in auth:
                 read_fd, write_fd = (int(part) for part in auth.split(","))
                 os.fstat(read_fd)
@@ -89,15 +92,23 @@ class Slots:
             self.read_fd = self.write_fd = None
 
     def take(self):
-        with self.lock:
-            if self.own_free:
-                self.own_free = False
-                return b""
-        if self.read_fd is None:
-            return b""
+        # A run waiting for a token must also see its own slot come free.
+        # Blocked in a read, it would wait for ever once make has no token
+        # left, for example under -j2 with another list running beside.
         while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return b""
+            if self.read_fd is None:
+                return b""
+            ready, _, _ = select.select([self.read_fd], [], [], 0.2)
+            if not ready:
+                continue
             try:
                 return os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
             except InterruptedError:
                 continue
 
