@@ -102,48 +102,12 @@ unchanged copy of each testbench compiles nothing and a mutant recompiles
 only the C++ that its fault changes. CI must finish within 30 minutes on
 eight cores and within 100 minutes on two.
 
-`.ci/run` passed on a clean clone of commit `2e64082` with no HOME on eight
-cores in 1,790 s (29 min 51 s) and 11,090 s of CPU time: `make lint` 15 s,
-`make elab` 255 s, `make test` 1,005 s (114 top-level runs of the decoder and
-37 of the tracking engine, no failure) with `make formal` beside it (591 s),
-`make coverage` 4 s and `make mutants` 511 s. On commit `471a5f6`, held to
-two cores (`taskset -c 0,1`) while other work shared the machine, it passed
-in 5,500 s (91 min 40 s) and 10,411 s of CPU time: `make lint` 35 s, `make
-elab` 262 s, `make test` 2,942 s, `make formal` 572 s, `make coverage` 4 s
-and `make mutants` 1,686 s, of which the six unchanged copies took 1,724 s
-of the two job slots. Both runs came before the changes of the CI flow
-described above, and before the tracking engine's coverage builds, its 28
-added test runs and its 30 mutants.
-
-On commit `196610e`, which has all of these, `.ci/run` passed on a clean
-clone with no HOME on eight cores in 2,603 s (43 min 23 s) and 12,023 s of
-CPU time, while a layout on six threads shared the machine: `make lint` 22 s,
-`make elab` 152 s, `make test` 1,309 s (114 top-level runs of the decoder and
-65 of the tracking engine, no failure), `make formal` 662 s beside them,
-`make coverage` 5 s and `make mutants` 1,114 s (59 killed, M20 waived). The
-engine's mutants took most of the mutant step, because each rebuilt its
-testbench with `-O2`. They now compile at `-O0`, and `make mutants-trk` with
-8 jobs took 402 s and 873 s of CPU time for all 30, every one killed, beside
-the same layout. `.ci/run` has not been timed alone on the final sources, so
-the 30-minute limit on eight cores is not shown to hold for them, and the
-100-minute limit on two cores rests on the CPU time above (about 100 minutes
-at two cores before the mutant change, less after it).
-
-Those changes were measured one step at a time on the same machine, which
-other work kept loaded, so CPU times are compared below and the whole
-`.ci/run` has not been timed with them yet. The table gives each
-measurement and what was run.
-
-| Change | Before | After | What was run |
-| --- | --- | --- | --- |
-| Elaboration without the `opt_expr` that repeats the one of `read_slang` | 138.5 s of CPU | 132.2 s, same netlist (57,519 cells, 5,488,204 wire bits), 2.98 GB peak | `syn/elab.tcl` on the default build, with a `stat` before the checks in both |
-| Constructor and coverage-table C++ of the top-level builds without optimization | 8.5 s of CPU per MB at `-O2` | 3.2 s per MB, so about 80 s less for each 256-lane build (15.1 MB) and 33 s for the reduced one (6.2 MB) | two of these files of the default build compiled both ways |
-| Reduced top-level build compiled by make through the object cache | | 749 s of CPU, 665 MB peak, Verilator's run-time objects taken from the cache | `make -j2 build/sim/reduced/Vnyl_tb` |
-| Default top-level build, the first of a run with an empty cache | | 850 s of CPU, 728 MB peak | `make -j4 build/sim/default/Vnyl_tb` |
-| The 46 reduced runs of the CI list of that time on the reduced build | 90.8 s (sum of run times in the eight-core run) | 89.2 s of CPU, same metrics | `make -j2 test-top` with those runs as the list |
-| `stop_positions` and `smoke` on the default build | 26.1 s (eight-core run) | 32.0 s of CPU at a load average above 20, so not a like-for-like figure | `run_tests.py` with those two runs |
-| Mutants built with the flags of the test builds through their cache | unchanged reduced copy alone: 612 s of a job slot (two-core run) | unchanged reduced copy, M05 and M12 together: 116.6 s of CPU, 57 of 58 compiles from the cache | `dv/mutants/run --only M05,M12` after the reduced test build |
-| Same, scheduler-limit unit test | unchanged copy: 10 s of a job slot | unchanged copy and M08: 10.0 s of CPU, 7 of 8 compiles from the cache | `dv/mutants/run --only M08` after `make test-unit-sched-limit` |
+`.ci/run` passed on a clean clone of commit `994666a` with no HOME on eight
+cores, with no other work on the machine, in 731 s (12 min 11 s) of wall
+time and 5,622 s of CPU time: `make lint` 11 s, `make elab` 49 s, `make
+test` 393 s (116 top-level runs of the decoder and 68 of the tracking engine,
+no failure) with `make formal` beside it (310 s), `make coverage` 2 s and
+`make mutants` 275 s (59 killed, M20 waived). CI2_PLACEHOLDER
 
 The make targets are listed in the table below.
 
@@ -202,8 +166,8 @@ RTL matches the model bit for bit, including the three write counters, in the
 
 The implementation figures below are at one clock of 2,604 ps. Full-size
 synthesis is timed on the netlist before placement, under the current
-constraints. The layout rows that name no constraints were measured under
-earlier port constraints (see the known issues). The layout runs take one
+constraints. Each layout row names the constraints it was measured under
+(see the known issues). The layout runs take one
 unit each, because the reduced top (about 94,000 cells) is over the 40,000
 cells that one run may take. The implementation specification (Nylon-LDPC
 Implementation on ASAP7) gives the details.
@@ -216,14 +180,14 @@ Implementation on ASAP7) gives the details.
 | Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
 | Worst setup slack at the slow corner inside the block, full size, run with the column counts | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
 | Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to Q FIFO macro write data), reported but not judged before the clock tree | none after synthesis, at least 0 after routing | `make synth` |
-| Layout of `nyl_term` (Z = 32): cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 1,511 cells, 194.3 um2, +1,262.8, +1,533.6, +35.3, +37.2 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
-| Layout of `nyl_out` (Z = 32), same figures | 3,048 cells, 413.9 um2, +692.6, +879.9, +22.6, +5.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
+| Layout of `nyl_term` (Z = 32), current constraints, commit `2cf56a1`: cells, area, setup WC and BC, hold WC and BC, reset assertion to the block outputs at WC, unrouted nets, DRC | 1,538 cells, 195.9 um2, +88.4, +186.7, +81.6, +18.9 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
+| Layout of `nyl_out` (Z = 32), same | 3,223 cells, 425.8 um2, +60.8, +299.1, +44.3, +26.8 ps, +60.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
+| Layout of `nyl_ingest` (Z = 32), same | 11,004 cells, 1,215.4 um2, +49.9, +176.6, +61.6, +27.5 ps, +49.9 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
 | `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
-| Layout of `nyl_sched` with the column counts, same figures | 16,346 cells, 2,065.2 um2, +521.8, +777.7, +47.6, +11.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
-| Layout of `nyl_ingest` (Z = 32), same figures, on the sources before its reset job and token registers | 10,140 cells, 1,158.6 um2, +257.2, +676.3, +28.6, +15.8 ps, 0, 0 (-1.8 ps BC hold in the first attempt, with 150 ps of port latency) | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
-| Layout of `nyl_code_table`, same figures | 5,147 cells (26 fakeregfile_128x64), 7,745.0 um2, +706.3, +1,285.8, +81.2, +19.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
-| Layout of `nyl_banks` (Z = 32), same figures, on the sources before the removal of the memory wrapper's unused shared write registers | 9,689 cells (20 fakeregfile_128x64), 6,569.7 um2, +603.9, +1,326.7, +89.9, +1.6 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
-| Layout of `nyl_jobq` (full size), same figures, on `a7933fd` | 27,060 cells, 3,523.7 um2, +272.5, +673.6, +61.3, +30.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_jobq` |
+| Layout of `nyl_sched` with the column counts, earlier constraints: cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 16,346 cells, 2,065.2 um2, +521.8, +777.7, +47.6, +11.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
+| Layout of `nyl_code_table`, earlier constraints, same figures | 5,147 cells (26 fakeregfile_128x64), 7,745.0 um2, +706.3, +1,285.8, +81.2, +19.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
+| Layout of `nyl_banks` (Z = 32), earlier constraints, same figures, on the sources before the removal of the memory wrapper's unused shared write registers | 9,689 cells (20 fakeregfile_128x64), 6,569.7 um2, +603.9, +1,326.7, +89.9, +1.6 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
+| Layout of `nyl_jobq` (full size), earlier constraints, same figures, on `a7933fd` | 27,060 cells, 3,523.7 um2, +272.5, +673.6, +61.3, +30.4 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_jobq` |
 | Reduced build netlist (102,443 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access, the code table clearing and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, the 24 reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 24 of 24 pass (725 jobs in 473,024 cycles) | all pass | `make gls` (`gls-decode`) |
 
@@ -316,7 +280,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Every passing unit layout was made under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed). None has been made under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2), so every unit must be laid out again. Under the earlier constraints seven of the eight units passed: `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table`, `nyl_banks` and, in its fourth attempt, `nyl_jobq`. Its third attempt had routed clean but missed hold at BC by 11.8 ps on flop-to-output paths, because its ports were timed against a clock tree of 180 ps where its own tree reaches its flops at about 110 ps to 120 ps at BC. The unit's estimate in the constraint file is now 120 ps. Its routing violations after the first pass sat spread over the core, not at the die edge, and the later passes removed them, so its RTL was not changed. `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs, and it has not been run again alone. The passing layouts of `nyl_term`, `nyl_out`, `nyl_sched`, `nyl_ingest`, `nyl_code_table` and `nyl_banks` ran on sources before the last changes of those units (the reset registers of `nyl_ingest`, the shared pin copy loop and the removed shared write registers of the memory wrapper, the code table clearing). `doc/implementation.rst`, section 4, gives the sources of each run. |
+| Layout incomplete: `make pnr` fails | Under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2) three units pass `make pnr-U`: `nyl_term`, `nyl_out` and `nyl_ingest`, on commit `2cf56a1`. `nyl_jobq`, `nyl_code_table`, `nyl_sched`, `nyl_banks` and `nyl_cnu` have not been laid out under them. Under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed) seven of the eight units had passed, `nyl_jobq` in its fourth attempt, and `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs. The implementation specification, section 4, gives each run and its sources. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 48 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 24 cannot run on a netlist, because 17 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds. The bound runs from the core taking the codeword, which the ports do not show. When every job ahead of it has pushed its record by the time the TLAST beat of its frame is accepted, the core takes the codeword E + 14 cycles after that beat, where E is the number of entries in the code's table, and one cycle later for each column of another frame written meanwhile. With no other frame loading, the bound is then L x T + E + 314 cycles from the TLAST beat. A job whose frame ends while the job ahead of it still decodes reaches the core later, and the bound does not cover that wait. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
