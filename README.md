@@ -107,7 +107,15 @@ cores, with no other work on the machine, in 731 s (12 min 11 s) of wall
 time and 5,622 s of CPU time: `make lint` 11 s, `make elab` 49 s, `make
 test` 393 s (116 top-level runs of the decoder and 68 of the tracking engine,
 no failure) with `make formal` beside it (310 s), `make coverage` 2 s and
-`make mutants` 275 s (59 killed, M20 waived). CI2_PLACEHOLDER
+`make mutants` 275 s (59 killed, M20 waived).
+
+Held to two cores (`taskset -c 0,1`), the last complete run was on commit
+`471a5f6`, before the changes of the CI flow, in 5,500 s (91 min 40 s). On
+the current flow such a run hung in `make test` until commit `994666a`: the
+decoder's and the engine's test lists run beside each other under `make
+-j2`, and a run waiting for a job slot blocked in a read of the job server
+while its own list's slot came free. A waiting run now polls both. A run of
+`.ci/run` held to two cores on `994666a` has not completed.
 
 The make targets are listed in the table below.
 
@@ -289,7 +297,7 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI time on the final sources not shown within its limits | `.ci/run` passed in 29 min 51 s on eight cores (`2e64082`) and in 91 min 40 s held to two cores (`471a5f6`), both within their limits, before the tracking engine's coverage builds, added tests and mutants. On the final flow it passed in 43 min 23 s on eight cores with 12,023 s of CPU time, but with a layout on six threads beside it, so neither limit has been shown on the final sources. The engine's mutants, the largest addition, now compile without optimization (873 s of CPU time for all 30). |
+| CI time on two cores not shown on the current flow | `.ci/run` passed on eight cores in 12 min 11 s (`994666a`), against a limit of 30 minutes. Held to two cores it last passed in 91 min 40 s on `471a5f6`, before the changes of the CI flow, against a limit of 100 minutes. On the current flow it hung in `make test` until `994666a` (see the CI section above), and no two-core run of `994666a` has completed. Its CPU time on eight cores, 5,622 s, is 47 minutes of two cores. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched`, and the two saturating arms of `sat_est` in `nyl_trk_est`, stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
