@@ -562,7 +562,8 @@ layout check, and the rule on reset is in both interface specifications.
      - high
      - One arrival budget per net, taken by both ends (output maximum
        P - a, input maximum a + W), a table for the nets that pass through
-       a unit, output and input hold of 40 ps, and ports timed after
+       a unit, outputs that hold for 40 ps against inputs assumed to
+       hold for 20 ps, and ports timed after
        routing against the midpoint of the design's own tree at each
        corner (Nylon-LDPC Implementation on ASAP7, section 2).
      - Range and composition checks of the constraint file in every flow
