@@ -563,11 +563,11 @@ layout check, and the rule on reset is in both interface specifications.
      - One arrival budget per net, taken by both ends (output maximum
        P - a, input maximum a + W), a table for the nets that pass through
        a unit, outputs that hold for 40 ps against inputs assumed to
-       hold for 20 ps, and ports timed after
-       routing against the midpoint of the design's own tree at each
-       corner (Nylon-LDPC Implementation on ASAP7, section 2).
-     - Range and composition checks of the constraint file in every flow
-       run; ``make pnr-U`` with its clock section
+       hold for 20 ps, and ports timed after routing against the midpoint
+       of the design's own tree at each corner (Nylon-LDPC Implementation
+       on ASAP7, section 2).
+     - Range and port checks of the constraint file in every flow run;
+       ``make pnr-U`` with its clock section
    * - 30
      - ``rst_n`` falls a fraction into a cycle, and the synchronizer's
        clear takes ``pready``, ``s_axis_tready``, ``m_axis_tvalid`` and
