@@ -109,13 +109,11 @@ test` 393 s (116 top-level runs of the decoder and 68 of the tracking engine,
 no failure) with `make formal` beside it (310 s), `make coverage` 2 s and
 `make mutants` 275 s (59 killed, M20 waived).
 
-Held to two cores (`taskset -c 0,1`), the last complete run was on commit
-`471a5f6`, before the changes of the CI flow, in 5,500 s (91 min 40 s). On
-the current flow such a run hung in `make test` until commit `994666a`: the
-decoder's and the engine's test lists run beside each other under `make
--j2`, and a run waiting for a job slot blocked in a read of the job server
-while its own list's slot came free. A waiting run now polls both. A run of
-`.ci/run` held to two cores on `994666a` has not completed.
+On the same commit, held to two cores (`taskset -c 0,1`) on a clean clone
+with no HOME while a layout ran on the other six, it passed in 2,508 s (41 min
+48 s) of wall time and 4,967 s of CPU time: `make lint` 14 s, `make elab`
+88 s, `make test` 1,218 s, `make formal` 253 s after it, `make coverage` 2 s
+and `make mutants` 932 s.
 
 The make targets are listed in the table below.
 
@@ -191,6 +189,7 @@ Implementation on ASAP7) gives the details.
 | Layout of `nyl_term` (Z = 32), current constraints, commit `2cf56a1`: cells, area, setup WC and BC, hold WC and BC, reset assertion to the block outputs at WC, unrouted nets, DRC | 1,538 cells, 195.9 um2, +88.4, +186.7, +81.6, +18.9 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
 | Layout of `nyl_out` (Z = 32), same | 3,223 cells, 425.8 um2, +60.8, +299.1, +44.3, +26.8 ps, +60.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
 | Layout of `nyl_ingest` (Z = 32), same | 11,004 cells, 1,215.4 um2, +49.9, +176.6, +61.6, +27.5 ps, +49.9 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
+| Layout of `nyl_jobq` (full size), same | 27,268 cells, 3,541.4 um2, +47.0, +274.2, +79.9, +15.5 ps, +65.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_jobq` |
 | `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
 | Layout of `nyl_sched` with the column counts, earlier constraints: cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC | 16,346 cells, 2,065.2 um2, +521.8, +777.7, +47.6, +11.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | Layout of `nyl_code_table`, earlier constraints, same figures | 5,147 cells (26 fakeregfile_128x64), 7,745.0 um2, +706.3, +1,285.8, +81.2, +19.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
@@ -288,7 +287,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2) three units pass `make pnr-U`: `nyl_term`, `nyl_out` and `nyl_ingest`, on commit `2cf56a1`. `nyl_jobq`, `nyl_code_table`, `nyl_sched`, `nyl_banks` and `nyl_cnu` have not been laid out under them. Under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed) seven of the eight units had passed, `nyl_jobq` in its fourth attempt, and `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs. The implementation specification, section 4, gives each run and its sources. |
+| Layout incomplete: `make pnr` fails | Under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2) four units pass `make pnr-U`: `nyl_term`, `nyl_out`, `nyl_ingest` and `nyl_jobq`, on commit `2cf56a1`. `nyl_code_table`, `nyl_sched`, `nyl_banks` and `nyl_cnu` have not been laid out under them. Under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed) seven of the eight units had passed, `nyl_jobq` in its fourth attempt, and `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs. The implementation specification, section 4, gives each run and its sources. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 48 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 24 cannot run on a netlist, because 17 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds. The bound runs from the core taking the codeword, which the ports do not show. When every job ahead of it has pushed its record by the time the TLAST beat of its frame is accepted, the core takes the codeword E + 14 cycles after that beat, where E is the number of entries in the code's table, and one cycle later for each column of another frame written meanwhile. With no other frame loading, the bound is then L x T + E + 314 cycles from the TLAST beat. A job whose frame ends while the job ahead of it still decodes reaches the core later, and the bound does not cover that wait. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
@@ -297,7 +296,6 @@ fails, or a weakness found in review, with its reason.
 | Magnitude records get no early-decision write saving | A layer's record is written on every visit whatever its lanes' freezes, so the check-message cut comes from the sign memory alone. |
 | Slot use is capped by the two-record rule | A layer's read pass may start only after the write pass of the layer two back has popped, which caps steady-state slot use at E / (E + 2.5 R), 93.75 % for a 600-circulant, 16-row code. |
 | Performance lane counters lag by three cycles | The lane counts pass a pipelined popcount before they reach the counters. |
-| CI time on two cores not shown on the current flow | `.ci/run` passed on eight cores in 12 min 11 s (`994666a`), against a limit of 30 minutes. Held to two cores it last passed in 91 min 40 s on `471a5f6`, before the changes of the CI flow, against a limit of 100 minutes. On the current flow it hung in `make test` until `994666a` (see the CI section above), and no two-core run of `994666a` has completed. Its CPU time on eight cores, 5,622 s, is 47 minutes of two cores. |
 | Coverage misses arms that only return | Verilator 5.052 never counts an `if` arm whose only statement is `return`, so a few such lines in `nyl_cnu_read`, `nyl_cnu_write` and `nyl_sched`, and the two saturating arms of `sat_est` in `nyl_trk_est`, stay unhit in the figures. |
 | Builds with one option removed are not simulated in CI | `no_ed` and `no_soft` are linted and elaborated. Their 256-lane builds are not simulated, and 32-lane copies were run by hand on `reduced_smoke`, `queues`, `submit_rules`, `code_limits`, `soft` (without early decision) and `early_decision` (without soft input), which passed. |
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
