@@ -402,20 +402,21 @@ spanned 248 ps to 634 ps at BC (386 ps of skew), and hold repair stopped at
 its buffer limit. Built without the obstructions, the tree spans 220 ps to
 327 ps at BC, and the unit's estimate is 260 ps.
 
-Under the current constraints, four units have been laid out, one at a
+Under the current constraints, five units have been laid out, one at a
 time, on commit ``2cf56a1``, whose sources, constraints and flow are the
 current ones. Their results are given in the table below, from the routed design
 with extracted parasitics. Each figure was measured by ``make pnr-U`` for
 its unit ``U``, with four threads, and each check passed.
 
-==============  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
-Unit            Cells   Area     Setup, WC  Setup, BC  Hold, WC  Hold, BC  Reset, WC  Tree, WC    Tree, BC    Flow time
-==============  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
-``nyl_term``    1,538   195.9    +88.4      +186.7     +81.6     +18.9     none       117 to 140  55 to 69    157 s
-``nyl_out``     3,223   425.8    +60.8      +299.1     +44.3     +26.8     +60.8      127 to 146  64 to 74    244 s
-``nyl_ingest``  11,004  1,215.4  +49.9      +176.6     +61.6     +27.5     +49.9      120 to 140  66 to 79    1,726 s
-``nyl_jobq``    27,268  3,541.4  +47.0      +274.2     +79.9     +15.5     +65.8      178 to 209  104 to 126  1,641 s
-==============  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
+==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
+Unit                Cells   Area     Setup, WC  Setup, BC  Hold, WC  Hold, BC  Reset, WC  Tree, WC    Tree, BC    Flow time
+==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
+``nyl_term``        1,538   195.9    +88.4      +186.7     +81.6     +18.9     none       117 to 140  55 to 69    157 s
+``nyl_out``         3,223   425.8    +60.8      +299.1     +44.3     +26.8     +60.8      127 to 146  64 to 74    244 s
+``nyl_ingest``      11,004  1,215.4  +49.9      +176.6     +61.6     +27.5     +49.9      120 to 140  66 to 79    1,726 s
+``nyl_jobq``        27,268  3,541.4  +47.0      +274.2     +79.9     +15.5     +65.8      178 to 209  104 to 126  1,641 s
+``nyl_code_table``  5,419   7,768.6  +235.2     +638.8     +80.6     +8.0      none       169 to 285  108 to 193  670 s
+==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
 
 Slacks and tree spans are in ps and areas in um2. The reset column is the
 worst setup slack at WC from ``rst_n`` to the block's outputs that the unit
@@ -427,7 +428,9 @@ machine. ``nyl_term`` holds no block output, so its reset section states
 ``none``, and its worst setup path runs from the ``term_verdict`` flop to
 its port, whose budget is 0.10 P. The worst setup path of ``nyl_jobq``
 runs from ``pwdata`` to a slot descriptor, and its reset paths reach
-``prdata`` and ``pslverr``.
+``prdata`` and ``pslverr``. The area of ``nyl_code_table`` includes its 26
+``fakeregfile_128x64`` macros (7,303.3 um2), and its worst hold path at BC
+runs from a write data flop to a macro's write data pin.
 
 Two runs of these units came before the last changes of the flow. With the
 reset input of a unit at 0.30 P, ``nyl_out`` missed setup at WC by 74.0 ps
@@ -436,8 +439,8 @@ arc of the output flop (113 ps at WC) and five buffers that hold repair had
 put on the output. With 0.25 P, and with the clear arcs timed only by the
 timing script, ``nyl_ingest`` missed by 3.6 ps from ``rst_n`` to
 ``s_axis_tready``, because no repair of the flow saw that path. The
-remaining units (``nyl_code_table``, ``nyl_sched``, ``nyl_banks`` and
-``nyl_cnu``) have not been laid out under the current constraints.
+remaining units (``nyl_sched``, ``nyl_banks`` and ``nyl_cnu``) have not
+been laid out under the current constraints.
 
 Every layout below was made under the earlier constraints (section 2), so
 the units that the table above does not hold must be laid out again. Their
