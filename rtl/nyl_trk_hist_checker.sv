@@ -419,13 +419,14 @@ module nyl_trk_hist_checker
 
   // TLAST of a complete frame of at least LongCols columns, with the
   // estimator taking every page in the cycles before it
+  logic long_frame_end;
   logic long_end;
   logic offer_open;
 
-  assign long_end = beat_accept && s_axis_tlast && end_valid && counting_q
-                 && beats_q + BeatW'(1) == beats_total_q
-                 && cols_q >= TrkColW'(LongCols)
-                 && ready_run_q == ReadyRunW'(ReadyRun);
+  assign long_frame_end = beat_accept && s_axis_tlast && end_valid && counting_q
+                       && beats_q + BeatW'(1) == beats_total_q
+                       && cols_q >= TrkColW'(LongCols);
+  assign long_end = long_frame_end && ready_run_q == ReadyRunW'(ReadyRun);
   assign offer_open = regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort;
 
   a_frame_gap :
@@ -435,13 +436,9 @@ module nyl_trk_hist_checker
 
   // Between long frames only the estimator's take of the page before the
   // ending frame is needed, whatever it works on
-  logic long_frame_end;
   logic long_offer_open;
   logic earlier_pages_taken;
 
-  assign long_frame_end = beat_accept && s_axis_tlast && end_valid && counting_q
-                       && beats_q + BeatW'(1) == beats_total_q
-                       && cols_q >= TrkColW'(LongCols);
   assign long_offer_open = offer_open && regs_hist_offer.job.cols >= TrkColW'(LongCols);
   assign earlier_pages_taken = held_count_q == HeldW'(1) || held_count_q == HeldW'(2) && page_take;
 
