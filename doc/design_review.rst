@@ -576,12 +576,14 @@ layout check, and the rule on reset is in both interface specifications.
        path, so nothing bounded it.
      - medium
      - While peers run, ``rst_n`` is asserted from a flop on ``clk`` within
-       0.10 P of the edge. The path through the synchronizer's clear and
-       the reset tree to the block's outputs is timed through the clear
-       arcs, and repaired by the flow, from the placed design on. A unit's
-       reset input takes 0.25 P.
-     - Reset section of the layout check in ``make pnr-U`` and ``make
-       pnr-trk``
+       0.10 P of the edge. The path to the block's outputs is timed through
+       the clear arcs, and repaired by the flow, from the placed design on.
+       The engine is timed whole. In the decoder each unit is timed from its
+       reset input at 0.25 P, and the synchronizer's clear and the top-level
+       distribution before it are a budget of 0.15 P.
+     - Reset section of the layout check in ``make pnr-U``, passed by
+       ``nyl_out``, ``nyl_ingest`` and ``nyl_jobq``, and in ``make
+       pnr-trk``, which has not run
    * - 31
      - A block row repeats a column. An earlier edge freezes a bit, and a
        later edge of the same layer, which read it unfrozen, writes it with

@@ -45,11 +45,10 @@ virtual clock ``clk_io``, which stands for the flops on the far side of each
 port. The corners are WC (slow, setup) and BC (fast, hold). The macro
 Liberty files have one corner, which both corners use.
 
-The full-size synthesis of section 3, the layouts of section 4 and the
-engine's first two synthesis runs in section 6.2 were timed under earlier
-constraints. These gave every port 30 % of the period on each side and an
-output hold of 20 ps, timed the ports of each design against a fixed clock
-latency and did not time reset assertion.
+Some runs of sections 3, 4 and 6.2 were timed under earlier constraints,
+and the text with each result says which. These gave every port 30 % of the
+period on each side and an output hold of 20 ps, timed the ports of each
+design against a fixed clock latency and did not time reset assertion.
 
 2.1 Port budgets
 ----------------
@@ -382,16 +381,17 @@ Section    Contents, per corner                          The check fails when
 Neither section is written after synthesis, where the clock is ideal, and
 the check states that the ports were timed against the estimate.
 
-These parts of the route stage have not yet run on a routed design. They
-were run on the synthesized ``nyl_jobq``, ``nyl_term`` and ``nyl_trk_top``,
-loaded in place of the routed design, with network delays assigned to the
-clock pins (100 ps to 200 ps at WC, 60 ps to 120 ps at BC) and, in some runs,
-to the pins of the reset net. This exercised the reading of the latency
-report, the timing of each corner against its midpoint, the reset section
-with and without the block's outputs, and the check of both sections, which
-also failed as it should on summaries edited to break each rule and on a run
-with the false paths from ``rst_n`` removed. Parasitic extraction and a
-real clock tree were not exercised.
+Before the first routed run, these parts of the route stage were run on the
+synthesized ``nyl_jobq``, ``nyl_term`` and ``nyl_trk_top``, loaded in place
+of the routed design, with network delays assigned to the clock pins (100 ps
+to 200 ps at WC, 60 ps to 120 ps at BC) and, in some runs, to the pins of
+the reset net. This exercised the reading of the latency report, the timing
+of each corner against its midpoint, the reset section with and without the
+block's outputs, and the check of both sections, which also failed as it
+should on summaries edited to break each rule and on a run with the false
+paths from ``rst_n`` removed. Both sections have since been written and
+checked with a real clock tree and extracted parasitics on every unit routed
+under the current constraints.
 
 The clock tree of a unit with macros is built without the macros as
 obstructions (``-no_obstruction_aware``), and its buffers are then legalized
@@ -1052,7 +1052,7 @@ Target              Simulator  Start state                                  Test
 ==================  =========  ===========================================  ==============================
 ``gls-trk-x``       Icarus     Every flop and macro word unknown            Reset, registers, context, one
                                                                             hard-read job
-``gls-trk-top``     Verilator  Flops and macro words random                 The 24 top-level runs of
+``gls-trk-top``     Verilator  Flops and macro words random                 The 25 top-level runs of
                                                                             ``dv/trk/gls/gls.list``
 ==================  =========  ===========================================  ==============================
 
@@ -1146,6 +1146,5 @@ most 11, 35 and 42 cycles lost after one-column frames of one, two and three
 planes (limits 12, 36 and 43).
 
 Not covered at gate level: timing, a routed netlist, the bound checkers,
-frames of mixed plane counts back to back (``throughput_mix``), aborts,
-context writes that meet a job, events that meet a register access, reset
-during traffic and parity faults.
+aborts, context writes that meet a job, events that meet a register access,
+reset during traffic and parity faults.

@@ -79,10 +79,11 @@ be asserted from a flop clocked by ``clk`` and must reach the port within
 260.4 ps (10 % of the 2,604 ps period) of the rising edge that launches it.
 ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axis_tvalid`` and ``irq``
 then fall in that cycle, before the next rising edge, so no flop of a peer
-samples them while they change. The layout flow times the path from
-``rst_n`` through the clear of the synchronizer and the reset tree to the
-output ports at both corners, with the part at the top level taken as a
-budget (Nylon-LDPC Implementation on ASAP7, section 2.3). The release of
+samples them while they change. The layout flow times reset assertion
+inside each unit, from the unit's reset input through its reset tree to the
+output ports, at both corners. The part before it, through the clear of the
+synchronizer and the reset distribution of the top level, is a budget
+(Nylon-LDPC Implementation on ASAP7, section 2.3). The release of
 ``rst_n`` may come at any time, because the synchronizer resolves it.
 
 Reset empties the job queue and the completion queue, frees both posterior

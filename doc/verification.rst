@@ -1353,23 +1353,16 @@ uninstrumented ones, but a CI run executes every run once instead of twice.
 --------------------
 
 The figures below were measured with ``make coverage`` in a run of ``.ci/run``
-on a clean clone of commit ``2e64082``, over the runs
-of ``dv/tests/ci.list`` and the unit tests. Only the files of the decoder's
-file list (``rtl/nyl.f``) are counted. Both figures are above the 90 %
-target, and all 69 cover points of the testbench were hit. The points not
-hit are the saturation arms of the ``nyl_cnu_read`` and ``nyl_cnu_write``
-adders and the ``return`` arms of ``nyl_sched`` described in 4.1. The cover
-points of the checkers were not counted in that run. On commit ``3a8f42f``,
-the report script, run with the decoder's arguments of ``make coverage`` over
-the data of every run of the CI list and of the unit tests, gave the same
-line and branch figures and all 83 cover points hit, 69 of the testbench and
-14 of the checkers. The tracking engine's half of ``make coverage`` was not
-run on that commit. ``c_frozen_checked_after_flush`` then counted any
-checked write with a frozen lane after the first flush that dropped reads.
-It now needs the written column to be one whose count a flush cleared. On
-the reduced build it was hit 5,938 times by ``abort_repeat`` (seed 126), 139
-times by ``code_limits`` and 273 times by ``repeat_columns``, and not by
-``early_decision``, each run alone with ``make sim-run``.
+on a clean clone of commit ``994666a``, over the runs of ``dv/tests/ci.list``
+and the unit tests. Only the files of the decoder's file list
+(``rtl/nyl.f``) are counted. Both figures are above the 90 % target, and all
+83 cover points were hit, 69 of the testbench and 14 of the checkers. The
+points not hit are the saturation arms of the ``nyl_cnu_read`` and
+``nyl_cnu_write`` adders and the ``return`` arms of ``nyl_sched`` described
+in 4.1. ``c_frozen_checked_after_flush`` was hit 27,504 times in that run.
+On the reduced build, each run alone with ``make sim-run``, it was hit 5,938
+times by ``abort_repeat`` (seed 126), 139 times by ``code_limits`` and 273
+times by ``repeat_columns``, and not by ``early_decision``.
 
 ======================  ==========  =======  ==========  =======  ========
 File                    Lines       %        Branches    %        Excluded

@@ -160,39 +160,40 @@ target that measured it.
 | Frame error rate with early decision over without, raw BER 0.0075 and limit 20 (3,000 codewords) | 1.05 | at most 1.2 | `make ed-fer` |
 | Three-plane soft read, SNR at a frame error rate of 10^-2 (2,000 codewords a point, limit 20): fixed-point model 6.273 dB, floating-point sum-product 6.207 dB | 0.066 dB gap | at most 0.25 dB | `make fer` |
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
-| RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919), 83 of 83 cover points | at least 90 % each | `make coverage` |
+| RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919) | at least 90 % each | `make coverage` |
 | Test plan cover points hit, testbench and checkers | 83 of 83 (69 and 14) | all | `make coverage` |
 | RTL line and branch coverage of the tracking engine over the tests of `make test-trk`, checkers excluded, commit `f455b2a` | 99.7 % of lines (314/315), 99.6 % of branches (443/445), 34 of 34 cover points of its testbench and checkers | at least 90 % each, every cover point | `make coverage` (`make coverage-trk`) |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
 | Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
 
-The early-decision and frame-error figures come from the reference model. The
-RTL matches the model bit for bit, including the three write counters, in the
-`early_decision` and `throughput` tests of `make test`.
+The rows of `make sim-run`, `make coverage`, `make formal` and `make mutants`
+give the figures of the CI run on commit `994666a` above, which runs the same
+tests and seeds. The early-decision and frame-error figures come from the
+reference model. The RTL matches the model bit for bit, including the three
+write counters, in the `early_decision` and `throughput` tests of `make test`.
 
-The implementation figures below are at one clock of 2,604 ps. Full-size
-synthesis is timed on the netlist before placement, under the current
-constraints. Each layout row names the constraints it was measured under
-(see the known issues). The layout runs take one
-unit each, because the reduced top (about 94,000 cells) is over the 40,000
-cells that one run may take. The implementation specification (Nylon-LDPC
+The implementation figures below are at one clock of 2,604 ps. Synthesis is
+timed on the netlist before placement. Each synthesis and layout row names
+the constraints it was measured under (see the known issues). The layout runs
+take one unit each, because the reduced top (about 94,000 cells) is over the
+40,000 cells that one run may take. The implementation specification (Nylon-LDPC
 Implementation on ASAP7) gives the details.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Full-size synthesis (default build) on `9142e0f`, current constraints: cells, area | 526,802 cells, 178,673.9 um2 (63,737.9 um2 of cells, 114,935.9 um2 of macros: 315 fakeregfile_128x64, 17 fakeram7_64x256), 1,967 s of flow time of which 1,022 s stopped beside a CI run, 3.06 GiB peak | | `make synth` |
 | Worst setup slack at the slow and fast corners, full size, on `9142e0f`, current constraints | +341.8 ps WC (`paddr`, arriving at 0.50 P, to a job queue slot descriptor), +845.8 ps BC; +862.6 ps WC on the same decoder sources under the earlier constraints (`471a5f6`); -22,906.9 ps WC before the code table write stage | at least 0 | `make synth` |
-| `nyl_code_table` alone at full size, ports budgeted as for units: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
-| Worst setup slack at the slow corner, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
-| Worst setup slack at the slow corner inside the block, full size, run with the column counts | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
-| Worst hold slack at the fast corner before the clock tree | -1.9 ps (flop to Q FIFO macro write data), reported but not judged before the clock tree | none after synthesis, at least 0 after routing | `make synth` |
+| `nyl_code_table` alone at full size, ports budgeted as for units, earlier constraints: worst setup slack at the slow corner, largest fanout of a net to macro pins (constant tie nets aside) | +1,151.2 ps and 26 pins (-38,342.1 ps and 442 pins before the write stage) | at least 0 | `make synth-nyl_code_table` |
+| Worst setup slack at the slow corner, earlier constraints, run with the sliced posterior banks and one code table entry per row | +265.5 ps | at least 0 | `make synth` |
+| Worst setup slack at the slow corner inside the block, full size, earlier constraints, run with the column counts | +903.1 ps (check node operation to magnitude memory address); +175.6 ps before the pop was registered | at least 0 | `make synth` |
+| Worst hold slack at the fast corner before the clock tree, full size, on `9142e0f`, current constraints | -1.9 ps (flop to Q FIFO macro write data), reported but not judged before the clock tree | none after synthesis, at least 0 after routing | `make synth` |
 | Layout of `nyl_term` (Z = 32), current constraints, commit `2cf56a1`: cells, area, setup WC and BC, hold WC and BC, reset assertion to the block outputs at WC, unrouted nets, DRC | 1,538 cells, 195.9 um2, +88.4, +186.7, +81.6, +18.9 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_term` |
 | Layout of `nyl_out` (Z = 32), same | 3,223 cells, 425.8 um2, +60.8, +299.1, +44.3, +26.8 ps, +60.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_out` |
 | Layout of `nyl_ingest` (Z = 32), same | 11,004 cells, 1,215.4 um2, +49.9, +176.6, +61.6, +27.5 ps, +49.9 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_ingest` |
 | Layout of `nyl_jobq` (full size), same | 27,268 cells, 3,541.4 um2, +47.0, +274.2, +79.9, +15.5 ps, +65.8 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_jobq` |
 | Layout of `nyl_code_table`, same | 5,419 cells (26 fakeregfile_128x64), 7,768.6 um2, +235.2, +638.8, +80.6, +8.0 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
 | Layout of `nyl_sched`, same | 16,556 cells, 2,086.6 um2, +351.9, +579.1, +78.8, +24.8 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
-| `nyl_sched` alone at full size after the column counts: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
+| `nyl_sched` alone at full size after the column counts, earlier constraints: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
 | Layout of `nyl_banks` (Z = 32), earlier constraints: cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC, on the sources before the removal of the memory wrapper's unused shared write registers | 9,689 cells (20 fakeregfile_128x64), 6,569.7 um2, +603.9, +1,326.7, +89.9, +1.6 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
 | Reduced build netlist (102,443 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access, the code table clearing and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, the 24 reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 24 of 24 pass (725 jobs in 473,024 cycles) | all pass | `make gls` (`gls-decode`) |
@@ -300,7 +301,7 @@ fails, or a weakness found in review, with its reason.
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
-| Tracking engine not laid out | `make synth-trk` on commit `521fe43`, under the current constraints, counts 38,174 cells, under the 40,000 that a whole layout may take, with worst setup slack of +166.0 ps at WC and +760.4 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The same sources had +686.8 ps at WC under the earlier constraints (commit `f455b2a`). The loss comes from the inputs, which now arrive 0.50 P after the edge instead of 0.30 P, and the worst path runs from `s_axis_tdata` through the lane masks into a popcount. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register, its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,264 more. The register unit's split and the trim of its queue (98 flops fewer, the offer read from its queue entry) added about 530 cells in the flattened run, and the page register's return, which lets a frame of 16 columns or more be counted while a page waits for the estimator, 893 more. One layout at a time held the machine, and the decoder's job queue took it. |
+| Tracking engine not laid out | `make synth-trk` on commit `521fe43`, under the current constraints, counts 38,174 cells, under the 40,000 that a whole layout may take, with worst setup slack of +166.0 ps at WC and +760.4 ps at BC, but `make pnr-trk` has not been run, so the engine has no layout, whole or by units. The same sources had +686.8 ps at WC under the earlier constraints (commit `f455b2a`). The loss comes from the inputs, which now arrive 0.50 P after the edge instead of 0.30 P, and the worst path runs from `s_axis_tdata` through the lane masks into a popcount. The first sources counted 53,430 cells. The estimator's sides taken one per cycle through one log unit and one multiplier, with one quotient bit per cycle (a three-plane job takes 43 cycles instead of 40), and the input unit's plane counts with two pairs of popcounts brought this to 41,010. The input unit then lost its plane 2 copy, its page register, its TREADY gap after each job and its popcount output registers, and the fit shares its adders, which removed 4,264 more. The register unit's split and the trim of its queue (98 flops fewer, the offer read from its queue entry) added about 530 cells in the flattened run, and the page register's return, which lets a frame of 16 columns or more be counted while a page waits for the estimator, 893 more. The machine takes one layout at a time, and the decoder's units are laid out first. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
 | Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes on commit `c270568`. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `reset` and `parity` cannot run on a netlist. Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of commit `521fe43` (38,174 cells), whose engine sources are the same. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
