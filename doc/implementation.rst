@@ -267,13 +267,14 @@ The run under the earlier constraints shared the machine with a layout,
 simulation builds and synthesis runs, at a lower scheduling priority than
 the layout, so its flow and wall times are far above those of a run alone.
 
-An earlier run on the sources with the scheduler's column counts had
-530,631 cells and +841.4 ps at WC, and one before those counts 521,937 cells
-and +896.1 ps of setup slack at WC, with a peak memory of 3.07 GiB. The run
-with the column counts had its worst setup path ran from the ``pwdata`` port to a slot descriptor
-of the job queue, and its worst path inside the block from ``u_core.u_cnu.op_s2`` to the address pins of the
-magnitude memory (+903.1 ps), and every other path that started at a flop
-had at least +993.6 ps.
+Two runs on earlier sources were also timed under the earlier constraints.
+The one on the sources with the scheduler's column counts had 530,631 cells
+and +841.4 ps at WC, and the one before those counts 521,937 cells and
++896.1 ps of setup slack at WC, with a peak memory of 3.07 GiB. In the run
+with the column counts the worst setup path ran from the ``pwdata`` port to
+a slot descriptor of the job queue, and the worst path inside the block from
+``u_core.u_cnu.op_s2`` to the address pins of the magnitude memory
+(+903.1 ps). Every other path that started at a flop had at least +993.6 ps.
 
 A run before the code table write stage and the registered copies of the Q
 FIFO and sign memory pins (512,244 cells) failed, with -22,906.9 ps at WC
