@@ -5,6 +5,7 @@
 # =============================================================================
 
 import argparse
+import math
 import os
 import re
 import sys
@@ -47,6 +48,13 @@ CLOCK_KEYS = ("estimate", "min", "max", "midpoint", "used")
 # The clock section holds figures of two decimals
 CLOCK_TOLERANCE = 0.011
 
+# Outputs of the block, as in the constraint file and the timing script. The
+# tracking engine is a block of its own.
+BLOCK_OUTPUTS = ("prdata", "pready", "pslverr", "s_axis_tready", "m_axis_tvalid", "m_axis_tdata",
+                 "m_axis_tlast", "m_axis_tid", "m_axis_tuser", "irq")
+ENGINE_OUTPUTS = ("prdata", "pready", "pslverr", "s_axis_tready", "lkp_ready", "lkp_rsp_valid",
+                  "lkp_rsp_offset", "lkp_rsp_error", "irq")
+
 # Sections of a routed design only. Before the tree the clock is ideal, the
 # ports are timed against the estimate of the constraints and the clear arcs
 # of the flops are not timed.
@@ -58,6 +66,11 @@ ROUTE_SECTIONS = ("route", "clock", "reset")
 # the routed design is judged on it. After synthesis hold is reported but not
 # judged.
 UNJUDGED = {"synth": {"hold"}}
+
+
+def below_zero(value):
+    """A slack rounded to -0.0 in the summary was below zero."""
+    return math.copysign(1.0, value) < 0
 
 
 def parse(path):
@@ -150,7 +163,7 @@ def check_reset(rows):
                               "block's outputs")
             elif float(found[0]) >= NO_PATH:
                 errors.append(f"reset: {corner} {kind}: no constrained path")
-            elif float(found[0]) < 0:
+            elif below_zero(float(found[0])):
                 errors.append(f"reset: {corner} {kind}: negative slack {found[0]} ps "
                               f"from rst_n to {found[1]}")
     return errors
@@ -196,7 +209,7 @@ def check(sections):
     for key, value in sorted(slack.items()):
         if value >= NO_PATH:
             errors.append(f"{key[0]} {key[1]}: no constrained path")
-        elif value < 0 and key[1] not in unjudged:
+        elif below_zero(value) and key[1] not in unjudged:
             errors.append(f"{key[0]} {key[1]}: negative slack {value:.1f} ps")
 
     for name in PATH_SECTIONS:
@@ -206,7 +219,7 @@ def check(sections):
         if name.split()[2] in unjudged:
             continue
         for value, start, end in rows:
-            if float(value) < 0:
+            if below_zero(float(value)):
                 errors.append(f"{name[6:]}: negative slack {value} ps from {start} to {end}")
 
     if design.get("stage") == "route":
@@ -255,6 +268,34 @@ def check_reports(folder, stage):
     if not os.path.isfile(ports):
         errors.append(f"report {ports}: missing")
     return errors
+
+
+def check_reset_outputs(folder, sections):
+    """The reset section must count the block outputs that the constraints hold."""
+    path = os.path.join(folder, "nyl_route_ports.sdc")
+    try:
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError as error:
+        return [f"report {path}: {error.strerror}"]
+    outputs = set()
+    for names in re.findall(r"^set_output_delay .*\[get_ports \{(.*)\}\]$", text, re.MULTILINE):
+        outputs.update(names.split())
+    if not outputs:
+        return [f"report {path}: no output delay"]
+
+    name = dict(sections.get("design", [])).get("name")
+    listed = ENGINE_OUTPUTS if name == "nyl_trk_top" else BLOCK_OUTPUTS
+    held = sum(1 for port in outputs if re.sub(r"\[\d+\]$", "", port) in listed)
+    rows = sections.get("reset", [])
+    if rows == [("none",)]:
+        if held:
+            return [f"reset: 'none', but the design holds {held} outputs of the block"]
+        return []
+    counts = [int(row[1]) for row in rows if row[0] == "outputs"]
+    if len(counts) == 1 and counts[0] != held:
+        return [f"reset: {counts[0]} outputs of the block timed, but the design holds {held}"]
+    return []
 
 
 def check_cells(stat, limit):
@@ -346,6 +387,8 @@ def main():
     if args.reports:
         stage = dict(sections.get("design", [])).get("stage", "")
         errors += check_reports(args.reports, stage)
+        if stage == "route":
+            errors += check_reset_outputs(args.reports, sections)
     for error in errors:
         print(f"check_reports: FAIL {error}")
     if not errors:

@@ -59,7 +59,8 @@ GLS_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TB      := $(ROOT)/dv/gls/nyl_gls_tb.sv
 GLS_NET     := $(call syn_dir,$(GLS_WORK),results,nyl_top,$(GLS_BUILD))/1_2_yosys.v
 
-.PHONY: synth pnr check-flow $(addprefix pnr-,$(PNR_UNITS)) $(addprefix synth-,$(PNR_UNITS))
+.PHONY: synth pnr check-flow test-flow-check $(addprefix pnr-,$(PNR_UNITS)) \
+        $(addprefix synth-,$(PNR_UNITS))
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -70,6 +71,11 @@ check-flow:
 
 $(SYN_WORK) $(PNR_WORK) $(GLS_WORK):
 	mkdir -p $@
+
+# The report check on edited copies of a routed summary, each of which must
+# pass or fail as its case states. It needs neither the flow nor a layout.
+test-flow-check:
+	$(PYTHON) $(ROOT)/syn/test_check_reports.py
 
 $(SYN_STA_TCL): $(SYN_MK) | $(SYN_WORK)
 	$(file > $@,$(value SYN_STA_SCRIPT))
