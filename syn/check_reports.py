@@ -48,12 +48,12 @@ CLOCK_KEYS = ("estimate", "min", "max", "midpoint", "used")
 # The clock section holds figures of two decimals
 CLOCK_TOLERANCE = 0.011
 
-# Outputs of the block, as in the constraint file and the timing script. The
-# tracking engine is a block of its own.
-BLOCK_OUTPUTS = ("prdata", "pready", "pslverr", "s_axis_tready", "m_axis_tvalid", "m_axis_tdata",
-                 "m_axis_tlast", "m_axis_tid", "m_axis_tuser", "irq")
-ENGINE_OUTPUTS = ("prdata", "pready", "pslverr", "s_axis_tready", "lkp_ready", "lkp_rsp_valid",
-                  "lkp_rsp_offset", "lkp_rsp_error", "irq")
+# The block's outputs are read from the port list of its top, so that the
+# lists of the constraint file and the timing script are checked against the
+# RTL. The tracking engine is a block of its own.
+RTL = os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "rtl")
+BLOCK_TOPS = {"nyl_trk_top": "nyl_trk_top"}
+OUTPUT_PORT = re.compile(r"^\s*output\s+logic\b[^/\n]*?(\w+)\s*,?\s*(?://.*)?$", re.MULTILINE)
 
 # Sections of a routed design only. Before the tree the clock is ideal, the
 # ports are timed against the estimate of the constraints and the clear arcs
@@ -285,7 +285,14 @@ def check_reset_outputs(folder, sections):
         return [f"report {path}: no output delay"]
 
     name = dict(sections.get("design", [])).get("name")
-    listed = ENGINE_OUTPUTS if name == "nyl_trk_top" else BLOCK_OUTPUTS
+    top = os.path.join(RTL, BLOCK_TOPS.get(name, "nyl_top") + ".sv")
+    try:
+        with open(top, encoding="utf-8") as handle:
+            listed = set(OUTPUT_PORT.findall(handle.read()))
+    except OSError as error:
+        return [f"block top {top}: {error.strerror}"]
+    if not listed:
+        return [f"block top {top}: no output port"]
     held = sum(1 for port in outputs if re.sub(r"\[\d+\]$", "", port) in listed)
     rows = sections.get("reset", [])
     if rows == [("none",)]:

@@ -73,7 +73,10 @@ $(SYN_WORK) $(PNR_WORK) $(GLS_WORK):
 	mkdir -p $@
 
 # The report check on edited copies of a routed summary, each of which must
-# pass or fail as its case states. It needs neither the flow nor a layout.
+# pass or fail as its case states. It needs neither the flow nor a layout, so
+# it runs with the tests.
+TEST_TARGETS += test-flow-check
+
 test-flow-check:
 	$(PYTHON) $(ROOT)/syn/test_check_reports.py
 
