@@ -20,11 +20,18 @@ constraint file takes the design name from the flow. After each run a timing
 script (in ``syn/synth.mk``) writes a summary, which ``syn/check_reports.py``
 checks. The check fails on a negative slack at either corner, a port without
 both a minimum and a maximum delay, a missing or unparsed section or report,
-a missing macro, an unrouted net or a router DRC violation. On a routed
-design it also fails when a corner was not timed against the measured
-midpoint of the clock tree, or when reset assertion misses its budget at an
-output of the block (section 2). Hold after synthesis is the one figure that
-is reported but not judged (section 3).
+a missing macro, an unrouted net or a router DRC violation. A slack printed
+as -0.0 counts as negative. On a routed design it also fails when a corner
+was not timed against the measured midpoint of the clock tree, when reset
+assertion misses its budget at an output of the block (section 2), or when
+the reset section does not count exactly the block outputs that the design
+holds (section 4). Hold after synthesis is the one figure that is reported
+but not judged (section 3).
+
+The check itself is tested on 24 edited copies of a routed summary in
+``syn/test_check_reports.py``, each of which must pass or fail as its case
+states. ``make test-flow-check`` runs them in under two seconds, without the
+flow, and ``make test`` includes it.
 
 The make targets are given in the table below. None of them runs in CI.
 
@@ -77,12 +84,12 @@ output. For hold, every output holds for 40 ps and every input is assumed
 to hold for only 20 ps, so the skew between the clock midpoints of two units
 may reach 20 ps (section 2.2).
 
-A port carries the name of its net, so both ends of a net take the same
-budget. The default budget is 0.45 P (1,171.8 ps). The others are given in
-the table below. They were chosen from every combinational path from an
-input to an output of the eight layout units after synthesis, so that each
-such path has at least 1.3 times its synthesized delay between its two
-budgets.
+Apart from two ports of ``nyl_banks`` (below), a port carries the name of
+its net, so both ends of a net take the same budget. The default budget is
+0.45 P (1,171.8 ps). The others are given in the table below. They were
+chosen from every combinational path from an input to an output of the eight
+layout units after synthesis, so that each such path has at least 1.3 times
+its synthesized delay between its two budgets.
 
 ================================================  ======  ====================================================
 Ports                                             a       Path through a unit
@@ -110,8 +117,17 @@ bit of the operation), of the column of ``sched_cnu_op_s0`` and of
 ``sched_core_bank``. ``core_jobq_perf`` takes the latest budget of the six
 signals it packs (``sched_core_busy``, ``cnu_core_useful``,
 ``sched_core_stall``, ``cnu_core_post_lanes``, ``cnu_core_sign_lanes`` and
-``cnu_core_mag_lanes``). All of them take the default at present. The
-tracking engine is a block of its own and takes the default at every port.
+``cnu_core_mag_lanes``). All of them take the default at present. The AND
+gate of ``core_banks_rd_en`` lies in ``nyl_core`` between its parts, outside
+every layout run, so its delay comes out of W.
+
+``nyl_top`` drives two ports of ``nyl_banks`` from fields of other nets.
+``ingest_core_tok_bank`` and ``core_out_tok_bank`` take the bank fields of
+``ingest_core_tok`` and ``core_out_tok``, so they do not carry the name of
+their nets. They take the default budget, as those nets do.
+
+The tracking engine is a block of its own and takes the default at every
+port.
 
 The constraint file stops the run with an error when a budget lies outside
 0 to 1 - W, when a design lacks a port that the table lists for it, or when
@@ -185,9 +201,9 @@ A unit                          651.0 ps (0.25 P)  20 ps    Flop data pins, outp
 A unit's ``rst_n`` is the synchronized reset. Its 0.25 P is the block's
 0.10 P and 0.15 P (390.6 ps) for the clear-to-output delay of the
 synchronizer and the reset distribution of the top level, which is a budget
-of the top level. A unit then has 0.30 P (781.2 ps) from its ``rst_n`` to a
-block output of the default budget, for its reset tree, the clear arc of
-the flop and the buffers after it.
+of the top level. A unit then has 0.20 P (520.8 ps) from its ``rst_n`` to a
+block output of the default budget of 0.45 P, for its reset tree, the clear
+arc of the flop and the buffers after it.
 Every flop that the clear reaches is held in reset, so the paths from
 ``rst_n`` to flop data pins are false, and an output that only feeds other
 units reaches flops held in reset. The outputs of the block are ``prdata``,
@@ -372,15 +388,24 @@ Section    Contents, per corner                          The check fails when
 ``clock``  The estimate, the tree's minimum, maximum     The section is missing, or the figure used
            and midpoint, and the figure used for         is not the midpoint of the measured minimum
            ``clk_io``                                    and maximum
-``reset``  The worst setup and hold slack from           A figure is negative, no path is found in a
-           ``rst_n`` to the block's outputs, their       unit that holds such an output, another
-           count, and the count of other outputs that    output is reached, or a unit with none of
-           ``rst_n`` reaches on a timed path, or         them does not state ``none``
-           ``none`` for a unit with none of them
+``reset``  The worst setup and hold slack from           A figure is negative, the count of block
+           ``rst_n`` to the block's outputs, their       outputs is not the count that the design
+           count, and the count of other outputs that    holds, no path is found in a unit that holds
+           ``rst_n`` reaches on a timed path, or         such an output, another output is reached,
+           ``none`` for a unit with none of them         or a unit with none of them does not state
+                                                         ``none``
 =========  ============================================  ============================================
 
 Neither section is written after synthesis, where the clock is ideal, and
 the check states that the ports were timed against the estimate.
+
+The tree's minimum is read from the early (min) column of the latency report
+and its maximum from the late (max) column. The check compares the figures
+of the clock section with each other and does not read the report again. It
+counts the block outputs that the design holds among the output ports of the
+copy of the constraints that the timing script keeps
+(``nyl_route_ports.sdc``), against the output ports of ``nyl_top`` or
+``nyl_trk_top`` in the RTL, and fails when that copy is missing.
 
 Before the first routed run, these parts of the route stage were run on the
 synthesized ``nyl_jobq``, ``nyl_term`` and ``nyl_trk_top``, loaded in place

@@ -1435,12 +1435,10 @@ and builds.
 Measured figures are reported in the README.
 
 The build ``gls``, which ``make gls`` compiles around the reduced build's
-synthesized netlist, runs ten of the reduced tests of the CI list with the
-same seeds: ``reduced_smoke``, ``stop_positions``, ``framing``, ``queues``,
-``abort``, ``reset``, ``soft``, ``soft_recovery``, ``corners`` and
-``early_decision``. Only the checks at the ports apply there. The build
-refuses every other test, because most of them read the hand-over monitor or
-inject faults. The runs and their results are given in Nylon-LDPC
+synthesized netlist, runs the 24 reduced tests of the CI list that read no
+hand-over probe and inject no fault, with the same seeds
+(``dv/gls/gls.list``). Only the checks at the ports apply there. The build
+refuses every other test. The runs and their results are given in Nylon-LDPC
 Implementation on ASAP7, section 5.
 
 5.1 Codes and measurements

@@ -121,7 +121,7 @@ The make targets are listed in the table below.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds, and the same on the tracking engine (`make lint-trk`) |
 | `make elab` | Yosys elaboration with latch, loop and driver checks, of every shipped build and of the tracking engine (`make elab-trk`) |
-| `make test` | Code table checks, model self-check, unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`), also on builds that record coverage |
+| `make test` | Code table checks, model self-check, the layout report check's cases (`make test-flow-check`), unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`), also on builds that record coverage |
 | `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs, and the tracking engine's proofs (`make formal-trk`) |
 | `make coverage` | Line, branch and cover-point coverage over the CI tests, with the exclusions of `dv/coverage/exclusions`, from the data of the last `make test` (running only what is missing or stale), reported for the decoder over `rtl/nyl.f` and for the tracking engine over `rtl/nyl_trk.f` (`make coverage-trk`) |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, 30 in the decoder and 30 in the tracking engine, each on a copy of the RTL against its test (`make mutants-trk` runs the engine's alone) |
@@ -307,6 +307,7 @@ fails, or a weakness found in review, with its reason.
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with +771.6 ps of setup slack at WC under the current constraints, to the forwarding register of the context unit, after `make synth-trk` on `521fe43`). |
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, so its whole path will be timed by `make pnr-trk`, which has not run. |
+| Unit ports timed against an estimate until the routed check | Up to routing, the flow's repairs time a unit's ports against the one estimate of its clock tree's insertion delay in the constraint file at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the unit's size. In the seven routed units the measured WC midpoints lie from 13 ps below to 77 ps above their estimates, and the BC midpoints from 83 ps below to 2 ps above. The repairs therefore see input setup at WC with up to 77 ps, and input hold at BC with up to 83 ps, more slack than the routed check gives it, and both are judged only by that check after a whole layout. The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
 | Engine input timing after short frames not exercised | `throughput_mix` starts each run with no page waiting and with room in the completion queue. The interface specification, section 5.3, allows up to 11 lost cycles after each of the first three frames of at least 16 columns that follow shorter frames, and bases the zero loss on at most 12 cycles of waiting per job, and no test sends those cases. |
 | Clear arcs switched on from the flow's step input | `syn/platform.tcl` finds the step from the first argument of the flow's `load_design` in the call frames, and switches the clear arcs on from the placed design. A change of that procedure in the flow scripts would leave them off during repair, which the routed timing still catches. |
