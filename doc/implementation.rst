@@ -428,39 +428,51 @@ spanned 248 ps to 634 ps at BC (386 ps of skew), and hold repair stopped at
 its buffer limit. Built without the obstructions, the tree spans 220 ps to
 327 ps at BC, and the unit's estimate is 260 ps.
 
-Under the current constraints, six units have been laid out, one at a
-time, on commit ``2cf56a1``, whose sources, constraints and flow are the
-current ones. Their results are given in the table below, from the routed design
-with extracted parasitics. Each figure was measured by ``make pnr-U`` for
-its unit ``U``, with four threads, and each check passed.
+Under the current constraints, seven units have been laid out, one at a
+time, with the sources, constraints and flow of commit ``2cf56a1``, which
+are the current ones. Six ran on that commit. ``nyl_banks`` ran on it up to
+global routing, in a run that was stopped during detailed routing, and the
+flow resumed it from detailed routing on commit ``6d61e4a``, which differs
+only in a checker module that is not synthesized. Its flow time is the sum
+of the step logs that produced the result. The results are given in the
+table below, from the routed design with extracted parasitics. Each figure
+was measured by ``make pnr-U`` for its unit ``U``, with four threads, and
+each check passed. The seven summaries also pass the check of the current
+sources (section 1).
 
 ==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
 Unit                Cells   Area     Setup, WC  Setup, BC  Hold, WC  Hold, BC  Reset, WC  Tree, WC    Tree, BC    Flow time
 ==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
 ``nyl_term``        1,538   195.9    +88.4      +186.7     +81.6     +18.9     none       117 to 140  55 to 69    157 s
-``nyl_out``         3,223   425.8    +60.8      +299.1     +44.3     +26.8     +60.8      127 to 146  64 to 74    244 s
+``nyl_out``         3,223   425.8    +60.8      +299.1     +44.3     +26.8     +60.8      126 to 146  63 to 74    244 s
 ``nyl_ingest``      11,004  1,215.4  +49.9      +176.6     +61.6     +27.5     +49.9      120 to 140  66 to 79    1,726 s
 ``nyl_jobq``        27,268  3,541.4  +47.0      +274.2     +79.9     +15.5     +65.8      178 to 209  104 to 126  1,641 s
 ``nyl_code_table``  5,419   7,768.6  +235.2     +638.8     +80.6     +8.0      none       169 to 285  108 to 193  670 s
 ``nyl_sched``       16,556  2,086.6  +351.9     +579.1     +78.8     +24.8     none       152 to 173  86 to 101   883 s
+``nyl_banks``       9,792   6,580.5  +104.4     +405.2     +56.7     +4.7      none       174 to 201  105 to 130  1,092 s
 ==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
 
-Slacks and tree spans are in ps and areas in um2. The reset column is the
-worst setup slack at WC from ``rst_n`` to the block's outputs that the unit
-holds, and the worst setup path of each of ``nyl_out`` and ``nyl_ingest``
-is that path, to ``m_axis_tuser`` and ``s_axis_tready``. No unit has a
-routing violation or an unrouted net. The flow time of ``nyl_ingest``
-includes 16 minutes for which the run was stopped while CI used the
-machine. ``nyl_term`` and ``nyl_sched`` hold no block output, so their reset
-sections state ``none``. The worst setup path of ``nyl_term`` runs from the
-``term_verdict`` flop to its port, whose budget is 0.10 P. That of
-``nyl_sched`` runs from the ``cnu_sched_retire_column`` input to a busy flag
-of the column scoreboard, and its worst hold path at BC from a token register
-flop straight to the ``core_out_tok`` port. The worst setup path of ``nyl_jobq``
-runs from ``pwdata`` to a slot descriptor, and its reset paths reach
-``prdata`` and ``pslverr``. The area of ``nyl_code_table`` includes its 26
+Slacks and tree spans are in ps, rounded to the nearest ps, and areas in
+um2. The reset column is the worst setup slack at WC from ``rst_n`` to the
+block's outputs that the unit holds, and the worst setup path of each of
+``nyl_out`` and ``nyl_ingest`` is that path, to ``m_axis_tuser`` and
+``s_axis_tready``. No unit has a routing violation or an unrouted net. The
+flow time of ``nyl_ingest`` includes 16 minutes for which the run was
+stopped while CI used the machine. ``nyl_term``, ``nyl_sched`` and
+``nyl_banks`` hold no block output, so their reset sections state ``none``.
+The worst setup path of ``nyl_term`` runs from the ``term_verdict`` flop to
+its port, whose budget is 0.10 P. That of ``nyl_sched`` runs from the
+``cnu_sched_retire_column`` input to a busy flag of the column scoreboard,
+and its worst hold path at BC from a token register flop straight to the
+``core_out_tok`` port. The worst setup path of ``nyl_jobq`` runs from
+``pwdata`` to a slot descriptor, and its reset paths reach ``prdata`` and
+``pslverr``. The area of ``nyl_code_table`` includes its 26
 ``fakeregfile_128x64`` macros (7,303.3 um2), and its worst hold path at BC
-runs from a write data flop to a macro's write data pin.
+runs from a write data flop to a macro's write data pin. The area of
+``nyl_banks`` includes its 20 ``fakeregfile_128x64`` macros (5,617.9 um2).
+Its worst setup path at WC runs from the read tile flop of a memory wrapper
+through the parity check to ``banks_core_rd_perr``, and its worst hold path
+at BC from the ``ingest_banks_wr_data`` input to a macro's write data pin.
 
 Two runs of these units came before the last changes of the flow. With the
 reset input of a unit at 0.30 P, ``nyl_out`` missed setup at WC by 74.0 ps
@@ -469,8 +481,8 @@ arc of the output flop (113 ps at WC) and five buffers that hold repair had
 put on the output. With 0.25 P, and with the clear arcs timed only by the
 timing script, ``nyl_ingest`` missed by 3.6 ps from ``rst_n`` to
 ``s_axis_tready``, because no repair of the flow saw that path. The
-remaining units (``nyl_banks`` and ``nyl_cnu``) have not been laid out under
-the current constraints.
+remaining unit, ``nyl_cnu``, has not been laid out under the current
+constraints.
 
 Every layout below was made under the earlier constraints (section 2), so
 the units that the table above does not hold must be laid out again. Their

@@ -194,7 +194,7 @@ Implementation on ASAP7) gives the details.
 | Layout of `nyl_code_table`, same | 5,419 cells (26 fakeregfile_128x64), 7,768.6 um2, +235.2, +638.8, +80.6, +8.0 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_code_table` |
 | Layout of `nyl_sched`, same | 16,556 cells, 2,086.6 um2, +351.9, +579.1, +78.8, +24.8 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | `nyl_sched` alone at full size after the column counts, earlier constraints: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
-| Layout of `nyl_banks` (Z = 32), earlier constraints: cells, area, setup WC and BC, hold WC and BC, unrouted nets, DRC, on the sources before the removal of the memory wrapper's unused shared write registers | 9,689 cells (20 fakeregfile_128x64), 6,569.7 um2, +603.9, +1,326.7, +89.9, +1.6 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
+| Layout of `nyl_banks` (Z = 32), same, resumed from detailed routing on `6d61e4a`, which differs only in a checker | 9,792 cells (20 fakeregfile_128x64), 6,580.5 um2, +104.4, +405.2, +56.7, +4.7 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
 | Reduced build netlist (102,443 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access, the code table clearing and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, the 24 reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 24 of 24 pass (725 jobs in 473,024 cycles) | all pass | `make gls` (`gls-decode`) |
 
@@ -287,7 +287,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2) six units pass `make pnr-U`: `nyl_term`, `nyl_out`, `nyl_ingest`, `nyl_jobq`, `nyl_code_table` and `nyl_sched`, on commit `2cf56a1`. `nyl_banks` and `nyl_cnu` have not been laid out under them. Under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed) seven of the eight units had passed, `nyl_jobq` in its fourth attempt, and `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs. The implementation specification, section 4, gives each run and its sources. |
+| Layout incomplete: `make pnr` fails | Under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2) seven units pass `make pnr-U`: `nyl_term`, `nyl_out`, `nyl_ingest`, `nyl_jobq`, `nyl_code_table`, `nyl_sched` and `nyl_banks`, with the sources of commit `2cf56a1`. `nyl_cnu` has not been laid out under them. Under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed) seven of the eight units had passed, `nyl_jobq` in its fourth attempt, and `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs. The implementation specification, section 4, gives each run and its sources. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 48 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 24 cannot run on a netlist, because 17 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds. The bound runs from the core taking the codeword, which the ports do not show. When every job ahead of it has pushed its record by the time the TLAST beat of its frame is accepted, the core takes the codeword E + 14 cycles after that beat, where E is the number of entries in the code's table, and one cycle later for each column of another frame written meanwhile. With no other frame loading, the bound is then L x T + E + 314 cycles from the TLAST beat. A job whose frame ends while the job ahead of it still decodes reaches the core later, and the bound does not cover that wait. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
