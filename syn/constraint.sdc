@@ -197,8 +197,8 @@ if {$design in {nyl_top nyl_trk_top}} {
 } else {
   # A unit's rst_n is the synchronized reset. Its budget adds the
   # synchronizer's clear-to-output and the top-level distribution (0.15 P),
-  # which leaves a unit 0.30 P for its reset tree, the clear arc and the hold
-  # buffers of an output.
+  # which leaves a unit 0.20 P to an output of the default budget for its
+  # reset tree, the clear arc and the hold buffers of the output.
   set_input_delay -clock clk_io -max $reset_unit [get_ports rst_n]
 
   # Outputs that only feed other units reach flops held in reset
