@@ -97,8 +97,12 @@ module nyl_edec_checker
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) valid_w2 && (released_w2 != '0));
 
+  // A released lane whose applied bit is clear is skipped as well, so only
+  // the held lanes are counted here
   c_held_sign_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) valid_w2 ##1 sign_mask_w3 != '1);
+  cover property (@(posedge clk) disable iff (!rst_n) valid_w2 ##1 (~sign_mask_w3 & $past(
+      held_w2
+  )) != '0);
 
 endmodule
 
