@@ -550,6 +550,8 @@ layout check, and the rule on reset is in both interface specifications.
        whose count a flush cleared.
      - ``abort_repeat`` (160 rounds of aborts, convergence and limit in
        mid-layer, failing at round 87 to 94 before the fix);
+       ``abort_repeat_fixed`` (64 aborts at one point on the default
+       build, failing at round 63 before the fix);
        ``c_frozen_checked_after_flush`` in ``make coverage``
    * - 29
      - Every unit port took 30 % of the period for the far side, so a unit

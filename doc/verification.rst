@@ -849,6 +849,22 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
        interface specification, section 6.4;
        ``c_frozen_checked_after_flush``
      - reduced
+   * - ``abort_repeat_fixed``
+     - As ``abort_repeat``, but for 64 rounds in which the first job is
+       always aborted at the same point. The access cycle of each ``ABORT``
+       falls exactly 900 cycles after the TLAST beat. On the default code
+       that is 342 cycles after the core takes the job, in its first
+       iteration, so every abort drops reads of the same columns. The job
+       must end ABORTED with no frame, and every record and frame of the
+       four-row code must match the model. Either test aborts every round
+       at another point with ``+ABORT_DELAY``. Before the check node
+       checker cleared its read counts at the flush, ``a_reads_balanced``
+       stopped this test in round 63 on the default build (seed 128). It
+       stopped ``abort_repeat`` with ``+COUNT=128`` and ``+ABORT_DELAY`` at
+       600, 900 or 1,100 in round 63 as well (default build, seed 129).
+     - Aborts repeated at one point of the decode; interface
+       specification, section 6.4
+     - default
 
 3.1 Fault hooks
 ---------------
@@ -1433,6 +1449,7 @@ Plusarg                 Meaning
 ``+CASES=<dir>``        Folder of the code files (``dv/tests/cases`` by default)
 ``+STALL_LIMIT=<n>``    Watchdog cycles without progress (200,000 by default)
 ``+CYCLE_LIMIT=<n>``    Watchdog cycles per test (20 million by default)
+``+ABORT_DELAY=<n>``    Cycles from TLAST to every abort of ``abort_repeat``
 ======================  ============================================================
 
 The long list repeats the acceptance, soft-input and early-decision tests on

@@ -1765,6 +1765,7 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(parity_close_abort, test_parity_close_abort(env))
   `NYL_TEST_RUNNER(parity_drop_abort,  test_parity_drop_abort(env))
   `NYL_TEST_RUNNER(abort_repeat,   test_abort_repeat(env))
+  `NYL_TEST_RUNNER(abort_repeat_fixed, test_abort_repeat(env, RepeatFixedDelay))
 
   `undef NYL_TEST_RUNNER
 
@@ -1853,6 +1854,7 @@ package nyl_tb_pkg;
       "parity_close_abort": nyl_run_parity_close_abort::run(env);
       "parity_drop_abort":  nyl_run_parity_drop_abort::run(env);
       "abort_repeat":   nyl_run_abort_repeat::run(env);
+      "abort_repeat_fixed": nyl_run_abort_repeat_fixed::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

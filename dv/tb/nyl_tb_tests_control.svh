@@ -1270,6 +1270,8 @@ endtask
 // =============================================================================
 
 localparam int RepeatRounds = 160;
+localparam int RepeatFixedRounds = 64;
+localparam int RepeatFixedDelay = 900;
 localparam int RepeatLimit = 10;
 localparam int RepeatStep = 23;
 localparam int RepeatThresholds[2][NumThresholds] = '{'{6, 8, 10, 12}, '{12, 20, 28, 36}};
@@ -1326,29 +1328,41 @@ endfunction
 // lengths from one iteration length after the frame's TLAST beat. The fourth
 // ends it by convergence or by its limit. Each stop flushes the layer that
 // the core had started to read.
-task automatic test_abort_repeat(nyl_env env);
+//
+// A fixed delay, from the argument or +ABORT_DELAY, aborts the first job of
+// every round with its access cycle exactly that many cycles after TLAST.
+task automatic test_abort_repeat(nyl_env env, int fixed_delay = 0);
   nyl_code main;
   int length;
+  int rounds;
+  int plusarg_delay;
   int counts[3];
   counts = '{0, 0, 0};
   if (!env.ed_built) begin
     fail("abort_repeat needs a build with early decision");
     return;
   end
+  if ($value$plusargs("ABORT_DELAY=%d", plusarg_delay)) fixed_delay = plusarg_delay;
+  if (fixed_delay < 0) begin
+    fail($sformatf("abort_repeat: negative abort delay %0d", fixed_delay));
+    return;
+  end
+  rounds = env.count((fixed_delay > 0) ? RepeatFixedRounds : RepeatRounds);
+  if (fixed_delay > 0) note($sformatf("every round aborted %0d cycles after TLAST", fixed_delay));
   main = env.code(env.main_code_name());
   env.load_code(0, main);
   env.load_code(1, narrow_code(env, 4, (env.lanes > CrcBits) ? 1 : 2, "narrow"));
   length = main.iteration_length;
   full_rate(env);
 
-  for (int round = 0; round < env.count(RepeatRounds); round++) begin
+  for (int round = 0; round < rounds; round++) begin
     nyl_repeat_e kind;
     nyl_job job;
     nyl_job narrow;
     longint core_take;
     longint out_take;
     int delay;
-    if (round % 4 != 3) kind = RepeatAbort;
+    if (fixed_delay > 0 || round % 4 != 3) kind = RepeatAbort;
     else kind = (round % 8 == 3) ? RepeatConverge : RepeatLimitStop;
     counts[kind]++;
     job = stop_round_job(env, kind, round, counts[RepeatConverge] % main.rows);
@@ -1359,7 +1373,8 @@ task automatic test_abort_repeat(nyl_env env);
     env.send(job);
     if (kind == RepeatAbort) begin
       // The poller is parked, so the ABORT write waits for no other transfer
-      delay = length + (counts[RepeatAbort] * RepeatStep) % (2 * length);
+      if (fixed_delay > 0) delay = fixed_delay;
+      else delay = length + (counts[RepeatAbort] * RepeatStep) % (2 * length);
       job.expect_kind = ExpectAborted;
       wait_frame_done(env, job.in_frame);
       env.board.stop();
@@ -1376,6 +1391,9 @@ task automatic test_abort_repeat(nyl_env env);
       note($sformatf("round %0d: ABORT access %0d cycles after TLAST, %0d after the core take",
                      round, job.abort_cycle - longint'(job.in_frame.last_cycle),
                      job.abort_cycle - core_take));
+      if (job.abort_cycle - longint'(job.in_frame.last_cycle) != longint'(delay))
+        fail($sformatf("round %0d: ABORT access %0d cycles after TLAST, planned %0d", round,
+                       job.abort_cycle - longint'(job.in_frame.last_cycle), delay));
       if (core_take < longint'(job.submit_cycle) || core_take >= job.abort_cycle ||
           out_take <= job.abort_cycle)
         fail($sformatf("round %0d: ABORT access cycle %0d outside the decode, core take %0d, %s",
