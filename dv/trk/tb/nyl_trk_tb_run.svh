@@ -58,6 +58,7 @@ task automatic run_test(nyl_trk_env env);
     "wdata_held":    test_wdata_held(env);
     "offset_limits": test_offset_limits(env);
     "abort_one_beat": test_abort_one_beat(env);
+    "one_beat_offer": test_one_beat_offer(env);
     "extreme_pages": test_extreme_pages(env);
     "ctx_status":    test_ctx_status(env);
     "extreme_levels": test_extreme_levels(env);

@@ -104,3 +104,68 @@ task automatic test_abort_one_beat(nyl_trk_env env);
   end
   env.check_errors();
 endtask
+
+// =============================================================================
+// Frame behind a one-beat frame
+// =============================================================================
+
+// A one-beat frame takes its job and ends it INPUT_ERROR in one cycle, and no
+// job is queued behind it. The next frame follows with no gap, so its first
+// beat must wait with s_axis_tready low until its job is submitted, and its
+// frame is then counted for that job.
+task automatic test_one_beat_offer(nyl_trk_env env);
+  init_contexts(env, 0, 3);
+  env.source.gap_percent = 0;
+  for (int round = 0; round < env.count(6); round++) begin
+    nyl_trk_tb_job item;
+    nyl_trk_tb_job next;
+    nyl_trk_job_t job;
+    nyl_trk_beat_t beats[$];
+    nyl_trk_beat_t next_beats[$];
+    nyl_trk_frame frame;
+    nyl_trk_frame next_frame;
+    int tag;
+
+    // One-beat frame of the only job
+    drifted_job(env, round % 4, 1 + round % 3, (round < 3) ? $urandom_range(1, 15) :
+                $urandom_range(16, 40), 2.0, 1'b1, item, beats);
+    beats = beats[0:0];
+    frame = env.frame_for(item, beats);
+    frame.no_gaps = 1'b1;
+
+    // Frame of a job not yet submitted
+    job = env.random_job((round + 1) % 4, 1 + (round + 1) % 3, $urandom_range(2, 12));
+    env.random_page(job, 2, next_beats);
+    tag = env.new_tag();
+    next_frame = new();
+    next_frame.fill(tag, next_beats);
+    next_frame.no_gaps = 1'b1;
+
+    env.source.push(frame);
+    env.source.push(next_frame);
+    while (!frame.done) @(posedge env.ctrl.clk);
+    env.wait_cycles(20);
+
+    if (next_frame.accepted != 0) begin
+      fail($sformatf("first beat of tag %0d accepted in cycle %0d with no job offered, after the one-beat frame of tag %0d in cycle %0d",
+                     tag, next_frame.first_cycle, item.job.tag, frame.last_cycle));
+      env.model.errors[TrkErrUnknownFrame] = 1'b1;
+      while (!next_frame.done) @(posedge env.ctrl.clk);
+      env.drain();
+      break;
+    end
+
+    // Its job, matched to the waiting frame
+    env.submit(job, tag, next);
+    if (next == null) begin
+      fail($sformatf("submit of tag %0d refused", tag));
+      break;
+    end
+    next.page = nyl_trk_count(next.job, next_beats);
+    next.frame = next_frame;
+    next.has_frame = 1'b1;
+    env.model.frame(TrkFrameCounted, next.page);
+    env.drain();
+  end
+  env.check_errors();
+endtask
