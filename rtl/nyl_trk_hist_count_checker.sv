@@ -65,8 +65,7 @@ module nyl_trk_hist_count_checker
     hist_count_close |=> n0_q == '0)
   else $error("close did not clear the counts");
 
-  // A page never moves between a plane 2 beat and the landing of its tail
-  // counts, which would split the column over two pages
+  // No close in the tail cycle, whose counts land after it
   a_close_after_tail :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     hist_count_close |-> !tail_q)
