@@ -173,8 +173,8 @@ module nyl_trk_hist_checker
     end
   end
 
-  // Landing cycles of the counts: a plane beat's count lands in the next
-  // cycle, and the tail counts of a plane 2 beat one cycle later
+  // A plane beat's count lands in the next cycle, and the tail counts of a
+  // plane 2 beat one cycle later
   logic             land_valid_q;
   logic [SlotW-1:0] land_slot_q;
   logic             tail_issue_q;
