@@ -254,8 +254,8 @@ module nyl_cnu_checker
     assign retire_w5 = valid_w5 && !void_w5;
 
     // The flush drops the reads of a partly read layer from the Q FIFO without
-    // a retire, so the counts are cleared with it, as in the scoreboard. The
-    // pipeline is quiet at the flush, so no read or retire is lost.
+    // a retire, and the counts are cleared with it, as in the scoreboard. No
+    // read or retire falls in the flush cycle, because the unit is quiet then.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int unsigned column = 0; column < MaxCols; column++) begin
