@@ -506,8 +506,8 @@ Test                Checks                                                      
                     outer levels at -128 and +127, pages drifted by 2 or 24 steps
 ``abort_one_beat``  One-beat frame of the offered job whose beat arrives in the abort
                     cycle, followed by a job whose frame must be matched
-``one_beat_offer``  One-beat frame of the only outstanding job, followed with no gap by
-                    a frame whose job is submitted 20 cycles after that TLAST beat,
+``one_beat_offer``  One-beat frame of the only outstanding job, followed with no gap
+                    by a frame whose job is submitted 20 cycles after that TLAST beat,
                     for jobs of fewer and of at least 16 columns. The frame waits
                     with ``s_axis_tready`` low while no job is offered and is then
                     counted for its job. It fails on the current sources (README,
