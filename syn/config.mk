@@ -47,7 +47,7 @@ NYL_UTIL_nyl_jobq         = 45
 NYL_UTIL_nyl_ingest       = 45
 NYL_UTIL_nyl_core         = 30
 NYL_UTIL_nyl_sched        = 45
-NYL_UTIL_nyl_cnu          = 40
+NYL_UTIL_nyl_cnu          = 30
 NYL_UTIL_nyl_term         = 45
 NYL_UTIL_nyl_banks        = 25
 NYL_UTIL_nyl_out          = 45
@@ -131,10 +131,14 @@ export MACRO_PLACE_HALO   = 2 2
 # Macros stand in columns beside 16 um channels of cells. Placed by the
 # automatic placer, 2 um apart and pin edge to pin edge, the 20 macros of
 # nyl_banks left their pins and hold buffers no room, and detailed routing
-# ended its first pass with 3,682 violations.
+# ended its first pass with 3,682 violations. The centre channel of nyl_cnu
+# faces the pins of eight register files, and at 16 um and 40 % utilization
+# its first pass ended with 5,915 violations, so it is widened there.
+NYL_CHANNEL_nyl_cnu = 24
+
 ifneq ($(NYL_MACROS),)
 export MACRO_PLACEMENT_TCL = $(NYL_SYN)/macro_place.tcl
-export NYL_MACRO_CHANNEL   = 16
+export NYL_MACRO_CHANNEL   = $(or $(NYL_CHANNEL_$(NYL_UNIT)),16)
 endif
 
 # -----------------------------------------------------------------------------
