@@ -360,15 +360,16 @@ lane popcounts count half as many bits as at Z = 32.
 
 The macros of a unit stand in columns, placed by ``syn/macro_place.tcl``
 rather than by the flow's automatic macro placer. Every ASAP7 macro has all
-its pins on its left edge, so the columns go in back-to-back pairs, and every
-pin edge faces a 16 um channel of standard cell rows. The channel holds the
-flops and hold buffers of those pins. The automatic placer had stood the 20
-macros of ``nyl_banks`` 4 um apart, pin edge to pin edge, with those 4 um
-kept free of cells. Eleven of them stood in one row along the bottom edge,
-and the cells of their pins, with most of that run's 2,306 hold buffers,
-were packed into the strip above that row, at up to 81 % local density
-against the 55 % aimed at. Detailed routing ended its first pass with 3,682
-violations, most of them on M2.
+its pins on its left edge, so the columns go in back-to-back pairs, and
+every pin edge faces a channel of standard cell rows. The channel between
+two pairs is 16 um wide (24 um in ``nyl_cnu``), and those at the edges of
+the array are at least as wide. The channel holds the flops and hold buffers
+of those pins. The automatic placer had stood the 20 macros of ``nyl_banks``
+4 um apart, pin edge to pin edge, with those 4 um kept free of cells. Eleven
+of them stood in one row along the bottom edge, and the cells of their pins,
+with most of that run's 2,306 hold buffers, were packed into the strip above
+that row, at up to 81 % local density against the 55 % aimed at. Detailed
+routing ended its first pass with 3,682 violations, most of them on M2.
 
 Up to routing the flow times a unit's ports against the estimate of its
 insertion delay (section 2.2). The timing script of the routed unit then
@@ -595,8 +596,12 @@ endpoints with 438 buffers after global routing, with no setup violation.
 Its first detailed routing pass ended with 5,915 violations after 43
 minutes, and the router had reached 10.3 GB when it was stopped, 6 minutes
 into the second pass, to keep the machine's memory for the other runs. It
-has no routed result. Both attempts ran on the sources before the check
-node unit drops the writes of a poisoned layer visit.
+has no routed result. Both attempts ran on the sources before the check node
+unit drops the writes of a poisoned layer visit. The second attempt ran at
+40 % utilization with 16 um channels. Its centre channel faces the pins of
+eight ``fakeregfile_128x64`` macros, and where its violations lay was not
+recorded. The unit's layout now takes a 24 um channel between its column
+pairs and a floorplan utilization of 30 %.
 
 5. Gate-level test
 ==================
