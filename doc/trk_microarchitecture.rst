@@ -358,10 +358,13 @@ register of a popcount.
 
 The cells and flops of each unit are given in the table below. They come
 from the same flow with the hierarchy kept (``SYNTH_HIERARCHICAL=1``), on
-commit ``471a5f6`` and on commit ``de62266``. Logic is not optimized across
-kept modules, so the totals are above the flattened count. ``nyl_trk_regs``
-did not change, and its two figures show the spread of the mapping between
-runs.
+commit ``471a5f6`` and on commit ``de62266``. On ``471a5f6`` the input unit
+still had its first page register, and ``de62266`` removed it. The current
+page register (section 4.2, 349 flops) came with ``f455b2a``, so neither
+column shows the current sources, which have not been synthesized by unit.
+Logic is not optimized across kept modules, so the totals are above the
+flattened count. ``nyl_trk_regs`` did not change, and its two figures show
+the spread of the mapping between runs.
 
 =====================================  ========  ========  ========  ========
 Unit                                   Cells     Flops     Cells     Flops
