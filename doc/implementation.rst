@@ -175,13 +175,16 @@ the 20 ps hold allowance of section 2.1 at BC.
 
 Before its tree is built, a design is timed with an estimate of its
 insertion delay, taken by ``clk`` as ideal latency and by ``clk_io`` as
-source latency, so port paths are timed alike before and after the tree. The
-constraint file lists one estimate per design. Each comes from the tree of
-an earlier layout at BC where there was one, and is otherwise scaled from
-the design's size. After routing, the timing script measures the smallest
-and largest network latency of ``clk`` at each corner, sets the source
-latency of ``clk_io`` to their midpoint and times that corner with it
-(section 4).
+source latency. The constraint file lists one estimate per design. Each
+comes from the tree of an earlier layout at BC where there was one, and is
+otherwise scaled from the design's size. Once the tree is built, ``clk``
+carries its own delays, but ``clk_io`` keeps the estimate at both corners
+through the repairs after clock tree synthesis and global routing. Only the
+timing script of the routed design measures the smallest and largest network
+latency of ``clk`` at each corner, sets the source latency of ``clk_io`` to
+their midpoint and times that corner with it (section 4). Where a midpoint
+differs from the estimate, the repairs see the port paths shifted by the
+difference, and section 6.3 gives a layout that failed on it.
 
 2.3 Reset
 ---------
@@ -938,10 +941,12 @@ leave flops. ``pprot`` is ignored and reaches no cell.
 
 The top of the engine holds its own reset synchronizer, so ``rst_n`` of
 ``nyl_trk_top`` takes the reset constraints of ``nyl_top`` (section 2.3).
-The estimate of its clock tree insertion delay is 150 ps. The engine has not
-been laid out, so the figure is scaled from its size (about 7,000 flops on a
-143 um die) between the measured tree of ``nyl_ingest`` and the figure of
-``nyl_jobq``. Before the clock tree both clocks carry the estimate, so the
+The estimate of its clock tree insertion delay is 150 ps. It was scaled
+before any layout of the engine from its size (about 7,000 flops on the
+143 um die of an early floorplan) between the measured tree of
+``nyl_ingest`` and the figure of ``nyl_jobq``. The tree of the engine's
+first layout spans 246 ps to 294 ps at WC and 146 ps to 179 ps at BC
+(section 6.3). Before the clock tree both clocks carry the estimate, so the
 synthesis figures below do not depend on it.
 
 6.2 Synthesis
@@ -1044,44 +1049,49 @@ Unit                  Flops  Largest registers
 6.3 Layout
 ----------
 
-On commit ``521fe43`` the cell count check of ``make synth-trk`` reads
-38,174 cells, under the layout limit of 40,000, and the worst setup slack is
-+166.0 ps at WC and +760.4 ps at BC under the current constraints (section
-6.2). The sources of the two earlier runs of section 6.2 were above the
-limit. ``make pnr-trk`` has not been run on sources under the limit, so the
-engine has no layout and no placement, clock tree or routing figure. The
-flow's ``floorplan`` target was run once in the ``synth-trk`` work folder, on
-commit ``a5793e5`` with the netlist of the first sources (53,430 cells), to
-check the configuration, and the flow accepted it. That floorplan is given
-in the table below. The netlist of ``521fe43``, about 29 % smaller, has not
-been floorplanned.
+The engine has been laid out once, whole, by ``make pnr-trk`` with four
+threads on commit ``6d61e4a``, whose engine sources, constraints and flow
+are the current ones, in a work folder outside the build folder
+(``TRK_PNR_WORK``). Synthesis passed the cell count check (38,174 cells,
+section 6.2), and the design routed with no unrouted net and no DRC
+violation, but the check fails on setup at WC. The results are given in the
+table below, from the routed design with extracted parasitics.
 
-=========================  ==============================================================
-Figure                     Floorplan
-=========================  ==============================================================
-Die                        143.1 um x 143.1 um
-Core area                  19,289.9 um2 at 40.1 % utilization
-Macros                     One column pair with both macros, 16 um channels
-Tie cells                  1,228 ``TIEHIx1``, one per tied pin
-Flow time                  3 min 2 s for the floorplan, 27 s for macros, taps and power
-=========================  ==============================================================
+===========================================  ====================================================
+Figure                                       Result
+===========================================  ====================================================
+Cells                                        40,715 (2 ``fakeregfile_128x64``)
+Area                                         5,988.6 um2, of which 561.8 um2 of macros
+Setup slack, WC and BC                       -124.5 ps (fails), +484.9 ps
+Hold slack, WC and BC                        +66.5 ps, +18.6 ps
+Reset assertion to the outputs, setup        +43.1 ps at WC (``lkp_ready``), +484.9 ps at BC
+Reset assertion to the outputs, hold         +415.1 ps at WC, +210.1 ps at BC
+Output bits that reset assertion reaches     47 of the engine's, no other
+Tree, WC                                     245.8 ps to 294.0 ps, midpoint 269.9 ps
+Tree, BC                                     146.4 ps to 178.8 ps, midpoint 162.6 ps
+Unrouted nets, DRC violations                0, 0
+Flow time                                    2,444 s
+===========================================  ====================================================
 
-The timing repair of the floorplan step reports 1,096 endpoints with setup
-violations. They are the recovery checks of the flops with asynchronous
-reset, whose synchronized reset is one unbuffered net until placement
-buffers it (section 2). The step leaves them and ends normally.
+The worst setup path at WC runs from ``s_axis_tdata[92]`` through 8 hold
+buffers (about 224 ps at WC) and the lane masks of the input unit into a
+group sum flop of its third popcount. Four paths from ``paddr[6]`` into
+flops of the job queue and the register unit also miss, by 55.0 ps to
+5.4 ps. The worst hold path at BC runs from the ``lkp_rsp_valid`` flop to
+its port. Reset assertion, from ``rst_n`` at 0.10 P through the clear of the
+synchronizer to the outputs, is met at both corners.
 
-After routing, the timing script times each corner against the midpoint of
-the engine's own clock tree (section 2.2), so the estimate of 150 ps only
-sets the timing before the tree. A layout will need the following from the
-integrator:
-
-* hold repair at the outputs, which must hold for 40 ps and did so with
-  9.0 ps to spare at BC before the tree on commit ``521fe43``, and at the
-  table macros, whose write data and enable pins are driven straight from
-  flops and met hold by 20.5 ps before the tree on the first sources,
-* a work folder outside the build folder where space is short
-  (``TRK_PNR_WORK``).
+The misses come from the estimate of 150 ps, against which the repairs after
+clock tree synthesis and global routing timed the ports at both corners
+(section 2.2). The tree reaches the flops from 246 ps to 294 ps at WC, so
+input hold at WC looked about 100 ps short, and hold repair after the tree
+put 2,382 buffers on 1,122 endpoints. Input setup at WC looked 120 ps better
+to the repairs than to the routed check, which times it against the WC
+midpoint. A larger estimate would instead make output hold at BC, which has
++18.6 ps at 150 ps, look short and pad every output, so no single estimate
+serves both corners. A mend needs a latency of ``clk_io`` for each corner in
+the repair steps, which read one constraint file for both, and it has not
+been tried.
 
 6.4 Gate-level test
 -------------------
