@@ -127,16 +127,21 @@ class nyl_trk_mix_result;
   endfunction
 endclass
 
+// Jobs and frames of one stream, in stream order, with the cycle in which
+// each frame was handed to the source
+class nyl_trk_mix_stream;
+  nyl_trk_tb_job items[$];
+  nyl_trk_frame frames[$];
+  longint unsigned queued[$];
+endclass
+
 // One job per entry, all submitted and sent with the frames back to back.
 // Every job shares the level fields of the first, so only JOB_CFG is written
 // between submits. Unpopped jobs are kept to 8, so that records and
 // outstanding jobs together never fill the completion queue.
-task automatic mix_run(nyl_trk_env env, string label, int planes[$], int cols[$], int ctxs[$],
-                       nyl_trk_mix_result result);
+task automatic mix_send(nyl_trk_env env, string label, int planes[$], int cols[$], int ctxs[$],
+                        nyl_trk_mix_stream stream);
   nyl_trk_job_t fields;
-  nyl_trk_tb_job items[$];
-  nyl_trk_frame frames[$];
-  longint unsigned queued[$];
   int next;
 
   fields = env.random_job(ctxs[0], TrkMaxPlanes, cols[0]);
@@ -173,9 +178,9 @@ task automatic mix_run(nyl_trk_env env, string label, int planes[$], int cols[$]
       frame = env.frame_for(item, beats);
       frame.no_gaps = 1'b1;
       env.source.push(frame);
-      items.push_back(item);
-      frames.push_back(frame);
-      queued.push_back(cycle);
+      stream.items.push_back(item);
+      stream.frames.push_back(frame);
+      stream.queued.push_back(cycle);
       next++;
     end else begin
       bit popped;
@@ -186,37 +191,76 @@ task automatic mix_run(nyl_trk_env env, string label, int planes[$], int cols[$]
   end
 
   // Every frame taken at one beat a cycle
-  foreach (frames[index])
-  if (frames[index].last_cycle - frames[index].first_cycle + 1 != frames[index].beats.size())
+  foreach (stream.frames[index])
+  if (stream.frames[index].last_cycle - stream.frames[index].first_cycle + 1 !=
+      stream.frames[index].beats.size())
     fail($sformatf("%s: frame %0d of tag %0d took %0d cycles for %0d beats", label, index,
-                   items[index].job.tag, frames[index].last_cycle - frames[index].first_cycle + 1,
-                   frames[index].beats.size()));
+                   stream.items[index].job.tag,
+                   stream.frames[index].last_cycle - stream.frames[index].first_cycle + 1,
+                   stream.frames[index].beats.size()));
+endtask
+
+// Cycles lost between frames index - 1 and index, or -1 when the job of the
+// second frame was submitted too late for the boundary to be judged
+function automatic int mix_lost(string label, nyl_trk_mix_stream stream, int index,
+                                nyl_trk_mix_result result);
+  int lead;
+  lead = int'(stream.frames[index-1].last_cycle) - int'(stream.items[index].submit_cycle);
+  if (stream.queued[index] >= stream.frames[index-1].last_cycle || lead < MixSubmitLead) begin
+    fail($sformatf("%s: tag %0d was submitted in cycle %0d and queued in cycle %0d, too late for the TLAST before it in cycle %0d, so its boundary cannot be judged",
+                   label, stream.items[index].job.tag, stream.items[index].submit_cycle,
+                   stream.queued[index], stream.frames[index-1].last_cycle));
+    return -1;
+  end
+  if (result.min_lead < 0 || lead < result.min_lead) result.min_lead = lead;
+  return int'(stream.frames[index].first_cycle - stream.frames[index-1].last_cycle) - 1;
+endfunction
+
+function automatic string mix_boundary_text(string label, nyl_trk_mix_stream stream, int index,
+                                            int lost);
+  nyl_trk_tb_job first;
+  nyl_trk_tb_job second;
+  string text;
+  first = stream.items[index-1];
+  second = stream.items[index];
+  text = $sformatf("%s frames %0d and %0d: TLAST of tag %0d (ctx %0d, %0d planes, %0d columns) in cycle %0d, first beat of tag %0d (ctx %0d, %0d planes, %0d columns) in cycle %0d, %0d cycles with s_axis_tready low",
+                   label, index - 1, index, first.job.tag, first.job.ctx, first.job.planes,
+                   first.job.cols, stream.frames[index-1].last_cycle, second.job.tag,
+                   second.job.ctx, second.job.planes, second.job.cols,
+                   stream.frames[index].first_cycle, lost);
+  if (index >= 2)
+    text = {text, $sformatf(", behind a frame of %0d planes and %0d columns",
+                            stream.items[index-2].job.planes, stream.items[index-2].job.cols)};
+  return text;
+endfunction
+
+// Record push from the TLAST beat, taken at the estimator's hand-over
+function automatic void mix_push(nyl_trk_mix_stream stream, nyl_trk_mix_result result);
+`ifndef NYL_NETLIST
+  foreach (stream.items[index]) begin
+    int push;
+    push = int'(stream.items[index].push_cycle) - int'(stream.frames[index].last_cycle);
+    if (push > result.worst_push) result.worst_push = push;
+  end
+`endif
+endfunction
+
+// A stream with no cycle lost at any boundary
+task automatic mix_run(nyl_trk_env env, string label, int planes[$], int cols[$], int ctxs[$],
+                       nyl_trk_mix_result result);
+  nyl_trk_mix_stream stream;
+  stream = new();
+  mix_send(env, label, planes, cols, ctxs, stream);
 
   // Cycles lost at each boundary
-  for (int index = 1; index < frames.size(); index++) begin
+  for (int index = 1; index < stream.frames.size(); index++) begin
     int lost;
-    int lead;
     string text;
-    lead = int'(frames[index-1].last_cycle) - int'(items[index].submit_cycle);
-    if (queued[index] >= frames[index-1].last_cycle || lead < MixSubmitLead) begin
-      fail($sformatf("%s: tag %0d was submitted in cycle %0d and queued in cycle %0d, too late for the TLAST before it in cycle %0d, so its boundary cannot be judged",
-                     label, items[index].job.tag, items[index].submit_cycle, queued[index],
-                     frames[index-1].last_cycle));
-      continue;
-    end
-    if (result.min_lead < 0 || lead < result.min_lead) result.min_lead = lead;
-    lost = int'(frames[index].first_cycle - frames[index-1].last_cycle) - 1;
+    lost = mix_lost(label, stream, index, result);
+    if (lost < 0) continue;
     result.boundaries++;
     if (lost == 0) continue;
-    text = $sformatf("%s frames %0d and %0d: TLAST of tag %0d (ctx %0d, %0d planes, %0d columns) in cycle %0d, first beat of tag %0d (ctx %0d, %0d planes, %0d columns) in cycle %0d, %0d cycles with s_axis_tready low",
-                     label, index - 1, index, items[index-1].job.tag, items[index-1].job.ctx,
-                     items[index-1].job.planes, items[index-1].job.cols,
-                     frames[index-1].last_cycle, items[index].job.tag, items[index].job.ctx,
-                     items[index].job.planes, items[index].job.cols, frames[index].first_cycle,
-                     lost);
-    if (index >= 2)
-      text = {text, $sformatf(", behind a frame of %0d planes and %0d columns",
-                              items[index-2].job.planes, items[index-2].job.cols)};
+    text = mix_boundary_text(label, stream, index, lost);
     note({"lost: ", text});
     result.lost_boundaries++;
     if (lost > result.worst_lost) begin
@@ -225,14 +269,7 @@ task automatic mix_run(nyl_trk_env env, string label, int planes[$], int cols[$]
     end
   end
 
-`ifndef NYL_NETLIST
-  // Record push from the TLAST beat, taken at the estimator's hand-over
-  foreach (items[index]) begin
-    int push;
-    push = int'(items[index].push_cycle) - int'(frames[index].last_cycle);
-    if (push > result.worst_push) result.worst_push = push;
-  end
-`endif
+  mix_push(stream, result);
 endtask
 
 task automatic mix_report(nyl_trk_mix_result result);
