@@ -387,7 +387,8 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``submit_refuse``, ``pop_empty``,
                                                      ``no_context``, ``lookup_updates``,
                                                      ``one_column``, ``throughput``,
-                                                     ``throughput_mix``, ``latency``,
+                                                     ``throughput_mix``,
+                                                     ``throughput_short``, ``latency``,
                                                      ``gain_sweep``
 Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
                                                      ``abort_traffic``
@@ -405,124 +406,151 @@ Not run, injects faults                              ``parity``
 The tests are given in the table below, with the design review case each
 covers where one applies.
 
-==================  ==================================================================  ======
-Test                Checks                                                              Case
-==================  ==================================================================  ======
-``smoke``           ``ID``, ``CAPABILITY``, jobs of each plane count, ``CPL_READY``
-                    interrupt
-``random_jobs``     320 jobs over 16 random contexts with random plane counts,          T2
-                    lengths, drift, spread, error rate, skew, gain, step and limits,
-                    ``update`` on and off, ``min_err`` 1 to 8, context writes between
-                    jobs, lookups, random stream gaps
-``back_to_back``    Frames of different contexts, plane counts and lengths with no gap  T1, T3
-                    between them
-``framing``         Wrong tag, short and long frames, each followed by good jobs,
-                    ``UNKNOWN_FRAME``
-``submit_refuse``   Each ``SUBMIT_RANGE`` case, ``SUBMIT_TAG``, ``SUBMIT_FULL`` with
-                    other faults present, bad accesses, sticky bits, ``ERROR``
-                    interrupt
-``pop_empty``       Pop of an empty queue, head registers reading zero
-``no_context``      Lookups and jobs after reset from random memory contents,           T5
-                    ``NO_CONTEXT``, context reads with ``invalid`` set and differing
-                    words
-``parity``          Data and parity bit flips: lookup error, ``PARITY_ERROR``,
-                    ``perr`` on read, repair by an APB write
-``lookup_updates``  Lookups in every cycle on the contexts that jobs and writes
-                    change, ``lkp_ready`` low no more than once per job and context
-                    read
-``reset``           Reset in mid-traffic, then a frame and a lookup from the first      T5
-                    cycle after ``rst_n`` rises and an APB read started there or in
-                    progress across the reset
-``abort_sweep``     Abort in every cycle around the estimator's job with a full         T6
-                    completion queue, with and without the next page waiting, for a
-                    three-plane job
-``abort_traffic``   Aborts at random points of random traffic, with the abort outcome
-                    of every job checked against its push and write cycles
-``abort_frame``     Abort in the cycle of a frame's first beat and later in the frame,  T7
-                    with no job behind, ``s_axis_tready`` high to TLAST
-``write_sweep``     APB context write in every cycle around the estimator's read and    T4
-                    write, for an updating job, a job with ``update`` clear, a context
-                    never written and a context with a parity error, with a second
-                    command that may meet ``CTX_BUSY``
-``one_column``      One-column frames back to back, cycles lost per frame against the   T8
-                    estimator's cycles per job
-``throughput``      Frames of 16 to 48 columns back to back, at most two cycles lost
-                    at each boundary
-``throughput_mix``  Frames of 16 columns back to back in every ordered pair and         T10
-                    triple of plane counts from an idle engine, all triples in one
-                    stream at 16 and at 17 to 40 columns, and a random stream of 200
-                    frames, after the frames of 1, 3, 1 and 1 planes on one context.
-                    Jobs are submitted ahead and records popped, so the completion
-                    queue never fills. Every frame is taken at one beat a cycle, no
-                    cycle is lost at any boundary (each loss is reported with its
-                    two frames), and every record is pushed within 100 cycles of
-                    TLAST
-``latency``         Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, with a
-                    read set up exactly 100 cycles after TLAST when the record is
-                    late, lookups in every cycle
-``gain_sweep``      Updates at every gain shift with positive and negative              T9
-                    differences, steps clipped by ``max_step``
-``meet_sweep``      Submit with 8 jobs outstanding, submit of the oldest job's tag and
-                    pop of the record ahead, each in every cycle around the oldest
-                    job's record push, and an ``ERR_STATUS`` clear in the cycles
-                    around a new ``UNKNOWN_FRAME`` event
-``apb_abandon``     A setup phase dropped before ``penable`` rises, for each register
-                    write with a side effect, bad accesses and reads, with every
-                    register unchanged after it and the queued job not aborted
-``statuses``        Each of the eight statuses from a page drawn for it, checked        T5, T6
-                    besides the record: ``NO_CONTEXT`` on contexts never written,
-                    ``PARITY_ERROR`` after an injected bit flip, ``INPUT_ERROR`` from
-                    short and long frames, ``ABORTED`` before the frame, and an abort
-                    in the cycle of the context write (own status) and in the cycle
-                    before it (``ABORTED``), for each plane count
-``measure_pages``   The runs of ``make trk-measure`` (hard read, three planes, the six  T2, T3
-                    skewed runs, all with drift) replayed with its seeds, two contexts
-                    of each tracking run and one of each skewed run, from a first
-                    context set by the seed, through the engine, each page read at
-                    the level that the context's lookup gives, records and words
-                    compared with the model and with the measurement's record
-``write_meet``      APB write to another context landing in each cycle around the       T4
-                    estimator's write, one cycle later exactly when it meets it, and
-                    lookups of that context accepted in its landing cycle
-``read_meet``       APB context read in every cycle from before the estimator's read    T4
-                    grant to after its write, lookups of that context in every cycle:
-                    word as of its table read, ``busy`` clear in a read set up 4
-                    cycles after the access cycle, one cycle later with no lookup
-                    accepted when the estimator takes the read port first
-``abort_planes``    As ``abort_sweep`` with one- and two-plane jobs                     T6
-``backpressure``    Random jobs in phases of random pop rate, stream gaps, APB idle
-                    cycles and firmware pauses, with the completion queue seen full
-                    and input beats held back by ``s_axis_tready``
-``abort_resubmit``  Abort in mid-frame and a submit before the discarded frame's
-                    TLAST, the new job matched to the next frame, the frame of a job
-                    aborted before it waiting and then discarded for its tag, and an
-                    ``ABORT`` write with a strobe clear refused without aborting
-``wdata_held``      ``CTX_WDATA0`` and ``CTX_WDATA1`` rewritten while a write to the    T4
-                    held context waits, the word taken with the command landing after
-                    the push, and ``CTX_CMD`` and ``CPL_POP`` writes with a strobe
-                    clear refused without effect
-``offset_limits``   Lookups in every cycle of words whose offsets round beyond +127
-                    and to -128 DAC steps, then two- and three-plane jobs with their
-                    outer levels at -128 and +127, pages drifted by 2 or 24 steps
-``abort_one_beat``  One-beat frame of the offered job whose beat arrives in the abort
-                    cycle, followed by a job whose frame must be matched
-``extreme_pages``   Pages of all ones, all zeros and all but a few cells of one
-                    value at high error rates, with ``min_err`` set to one of the
-                    page's own counts in half of the jobs (section 6)
-``ctx_status``      ``CTX_STATUS`` read while a read command is in progress, with
-                    ``invalid`` and ``perr`` clear, and kept by a write command after
-                    a read that set them (section 6)
-``extreme_levels``  Context fields over their whole ranges and level offsets out to
-                    the ends of the 8-bit range, so that estimates, steps, limits,
-                    page counts and lookups saturate (section 6)
-``abort_queued``    Abort with up to 8 jobs outstanding, of which only the oldest
-                    have their frames, at every position of the job queue, then
-                    new jobs (section 6)
-==================  ==================================================================  ======
+====================  ==================================================================  ======
+Test                  Checks                                                              Case
+====================  ==================================================================  ======
+``smoke``             ``ID``, ``CAPABILITY``, jobs of each plane count, ``CPL_READY``
+                      interrupt
+``random_jobs``       320 jobs over 16 random contexts with random plane counts,          T2
+                      lengths, drift, spread, error rate, skew, gain, step and limits,
+                      ``update`` on and off, ``min_err`` 1 to 8, context writes between
+                      jobs, lookups, random stream gaps
+``back_to_back``      Frames of different contexts, plane counts and lengths with no gap  T1, T3
+                      between them
+``framing``           Wrong tag, short and long frames, each followed by good jobs,
+                      ``UNKNOWN_FRAME``
+``submit_refuse``     Each ``SUBMIT_RANGE`` case, ``SUBMIT_TAG``, ``SUBMIT_FULL`` with
+                      other faults present, bad accesses, sticky bits, ``ERROR``
+                      interrupt
+``pop_empty``         Pop of an empty queue, head registers reading zero
+``no_context``        Lookups and jobs after reset from random memory contents,           T5
+                      ``NO_CONTEXT``, context reads with ``invalid`` set and differing
+                      words
+``parity``            Data and parity bit flips: lookup error, ``PARITY_ERROR``,
+                      ``perr`` on read, repair by an APB write
+``lookup_updates``    Lookups in every cycle on the contexts that jobs and writes
+                      change, ``lkp_ready`` low no more than once per job and context
+                      read
+``reset``             Reset in mid-traffic, then a frame and a lookup from the first      T5
+                      cycle after ``rst_n`` rises and an APB read started there or in
+                      progress across the reset
+``abort_sweep``       Abort in every cycle around the estimator's job with a full         T6
+                      completion queue, with and without the next page waiting, for a
+                      three-plane job
+``abort_traffic``     Aborts at random points of random traffic, with the abort outcome
+                      of every job checked against its push and write cycles
+``abort_frame``       Abort in the cycle of a frame's first beat and later in the frame,  T7
+                      with no job behind, ``s_axis_tready`` high to TLAST
+``write_sweep``       APB context write in every cycle around the estimator's read and    T4
+                      write, for an updating job, a job with ``update`` clear, a context
+                      never written and a context with a parity error, with a second
+                      command that may meet ``CTX_BUSY``
+``one_column``        One-column frames back to back, cycles lost per frame against the   T8
+                      estimator's cycles per job
+``throughput``        Frames of 16 to 48 columns back to back, at most two cycles lost
+                      at each boundary
+``throughput_mix``    Frames of 16 columns back to back in every ordered pair and         T10
+                      triple of plane counts from an idle engine, all triples in one
+                      stream at 16 and at 17 to 40 columns, and a random stream of 200
+                      frames, after the frames of 1, 3, 1 and 1 planes on one context.
+                      Jobs are submitted ahead and records popped, so the completion
+                      queue never fills. Every frame is taken at one beat a cycle, no
+                      cycle is lost at any boundary (each loss is reported with its
+                      two frames), and every record is pushed within 100 cycles of
+                      TLAST
+``throughput_short``  Runs of 1 to 15 columns with every plane count, each followed
+                      back to back by a run of 4 to 8 frames of 16 to 40 columns with
+                      mixed plane counts, behind four long frames from an idle engine.
+                      Each pair of plane counts is sent in one-column frames ahead of
+                      three one-plane frames of 16 columns, and 60 random pairs of runs
+                      follow in a second stream. Jobs are submitted ahead and records
+                      popped, so the completion queue never fills. No cycle is lost
+                      before the first long frame of a run, at most 11 after each of
+                      its first three, and none after later ones or in the run from
+                      idle. A short frame waits at most the estimator's cycles per job
+                      (12, 36 or 43) of the job ahead of the page before it, or of the
+                      two jobs ahead when that page is of a long frame. Every frame is
+                      taken at one beat a cycle and every record is pushed within 100
+                      cycles of TLAST
+``latency``           Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, with a
+                      read set up exactly 100 cycles after TLAST when the record is
+                      late, lookups in every cycle
+``gain_sweep``        Updates at every gain shift with positive and negative              T9
+                      differences, steps clipped by ``max_step``
+``meet_sweep``        Submit with 8 jobs outstanding, submit of the oldest job's tag and
+                      pop of the record ahead, each in every cycle around the oldest
+                      job's record push, and an ``ERR_STATUS`` clear in the cycles
+                      around a new ``UNKNOWN_FRAME`` event
+``apb_abandon``       A setup phase dropped before ``penable`` rises, for each register
+                      write with a side effect, bad accesses and reads, with every
+                      register unchanged after it and the queued job not aborted
+``statuses``          Each of the eight statuses from a page drawn for it, checked        T5, T6
+                      besides the record: ``NO_CONTEXT`` on contexts never written,
+                      ``PARITY_ERROR`` after an injected bit flip, ``INPUT_ERROR`` from
+                      short and long frames, ``ABORTED`` before the frame, and an abort
+                      in the cycle of the context write (own status) and in the cycle
+                      before it (``ABORTED``), for each plane count
+``measure_pages``     The runs of ``make trk-measure`` (hard read, three planes, the six  T2, T3
+                      skewed runs, all with drift) replayed with its seeds, two contexts
+                      of each tracking run and one of each skewed run, from a first
+                      context set by the seed, through the engine, each page read at
+                      the level that the context's lookup gives, records and words
+                      compared with the model and with the measurement's record
+``write_meet``        APB write to another context landing in each cycle around the       T4
+                      estimator's write, one cycle later exactly when it meets it, and
+                      lookups of that context accepted in its landing cycle
+``read_meet``         APB context read in every cycle from before the estimator's read    T4
+                      grant to after its write, lookups of that context in every cycle:
+                      word as of its table read, ``busy`` clear in a read set up 4
+                      cycles after the access cycle, one cycle later with no lookup
+                      accepted when the estimator takes the read port first
+``abort_planes``      As ``abort_sweep`` with one- and two-plane jobs                     T6
+``backpressure``      Random jobs in phases of random pop rate, stream gaps, APB idle
+                      cycles and firmware pauses, with the completion queue seen full
+                      and input beats held back by ``s_axis_tready``
+``abort_resubmit``    Abort in mid-frame and a submit before the discarded frame's
+                      TLAST, the new job matched to the next frame, the frame of a job
+                      aborted before it waiting and then discarded for its tag, and an
+                      ``ABORT`` write with a strobe clear refused without aborting
+``wdata_held``        ``CTX_WDATA0`` and ``CTX_WDATA1`` rewritten while a write to the    T4
+                      held context waits, the word taken with the command landing after
+                      the push, and ``CTX_CMD`` and ``CPL_POP`` writes with a strobe
+                      clear refused without effect
+``offset_limits``     Lookups in every cycle of words whose offsets round beyond +127
+                      and to -128 DAC steps, then two- and three-plane jobs with their
+                      outer levels at -128 and +127, pages drifted by 2 or 24 steps
+``abort_one_beat``    One-beat frame of the offered job whose beat arrives in the abort
+                      cycle, followed by a job whose frame must be matched
+``extreme_pages``     Pages of all ones, all zeros and all but a few cells of one
+                      value at high error rates, with ``min_err`` set to one of the
+                      page's own counts in half of the jobs (section 6)
+``ctx_status``        ``CTX_STATUS`` read while a read command is in progress, with
+                      ``invalid`` and ``perr`` clear, and kept by a write command after
+                      a read that set them (section 6)
+``extreme_levels``    Context fields over their whole ranges and level offsets out to
+                      the ends of the 8-bit range, so that estimates, steps, limits,
+                      page counts and lookups saturate (section 6)
+``abort_queued``      Abort with up to 8 jobs outstanding, of which only the oldest
+                      have their frames, at every position of the job queue, then
+                      new jobs (section 6)
+====================  ==================================================================  ======
 
 Every test also checks every lookup response, every context write of the
 estimator, the APB timing and the reset window, and ends with the comparison
 of every context word, the valid flags and ``ERR_STATUS``.
+
+``throughput_short`` fails on the current sources, and both of its runs are
+listed as known. Every failure follows a one-column, one-plane frame (two
+beats) sent behind a page that ends while the estimator is idle. A short
+frame after it sees ``s_axis_tready`` low for 44 cycles when the page ahead
+has three planes, one more than the estimator's 43, and a frame of 16 columns
+or more after it loses one cycle. The record of a three-plane page ahead is
+pushed 46 cycles after its TLAST beat, so the estimator takes that page at
+least three cycles after the beat, while the input unit has already taken
+the one-column frame behind it. Every other boundary stays within its limit,
+and up to 11 cycles are lost after the first long frames of a run that
+follows one-column pages. In 18 seeds (74, 75 and 201 to 216), 33 boundaries
+lost 44 cycles before a short frame and 18 lost one cycle before a long one.
 
 4.2 Cover points
 ----------------

@@ -390,6 +390,215 @@ task automatic test_throughput_mix(nyl_trk_env env);
 endtask
 
 // =============================================================================
+// Long frames after short frames
+// =============================================================================
+
+localparam int LongFrameCols    = 16;
+localparam int LongFrameMaxCols = 40;
+localparam int ShortRunLoss     = 11;
+localparam int ShortRunFrames   = 3;
+localparam int ShortLeadFrames  = 4;
+
+typedef enum int {
+  GapBeforeShort,
+  GapRunStart,
+  GapRunEarly,
+  GapRunLate
+} short_gap_e;
+
+localparam string ShortGapNames[4] = '{
+    "before a short frame",
+    "before the first long frame of a run",
+    "after long frames 1 to 3 of a run",
+    "after later long frames of a run or in a run from idle"
+};
+
+// A short frame is taken once the page ahead of it is the last one left for
+// the estimator, so it waits for the jobs still ahead of that page. A short
+// frame is itself taken with at most the page before it in the estimator,
+// and a long frame with at most one page waiting and one in the estimator,
+// so one job is ahead after a short frame and two after a long one, each at
+// most the estimator's cycles for its plane count. A long frame is taken
+// while one page waits, so the first long frame of a run loses nothing, and
+// a run from an idle engine loses nothing at all.
+function automatic int short_gap_limit(nyl_trk_mix_stream stream, int index,
+                                       output short_gap_e kind);
+  int limit;
+  int ahead;
+  int run;
+  if (stream.items[index].job.cols < LongFrameCols) begin
+    kind = GapBeforeShort;
+    ahead = (stream.items[index-1].job.cols >= LongFrameCols) ? 2 : 1;
+    limit = 0;
+    for (int back = 2; back <= ahead + 1 && index - back >= 0; back++)
+      limit += EstCycles[stream.items[index-back].job.planes];
+    return limit;
+  end
+
+  // Long frames of the run up to the TLAST
+  run = 0;
+  while (index - 1 - run >= 0 && stream.items[index-1-run].job.cols >= LongFrameCols) run++;
+  if (run == 0) begin
+    kind = GapRunStart;
+    return 0;
+  end
+  if (run <= ShortRunFrames && index - 1 - run >= 0) begin
+    kind = GapRunEarly;
+    return ShortRunLoss;
+  end
+  kind = GapRunLate;
+  return 0;
+endfunction
+
+// Push cycles of the records ahead of a gap, which show when the estimator
+// took each page
+function automatic string short_push_text(nyl_trk_mix_stream stream, int index);
+  string text;
+  text = "";
+`ifndef NYL_NETLIST
+  for (int back = ShortRunFrames; back >= 1; back--) begin
+    if (index - back < 0) continue;
+    if (text.len() == 0) text = ", records of the frames before pushed in cycles";
+    text = {text, $sformatf(" %0d", stream.items[index-back].push_cycle)};
+  end
+`endif
+  return text;
+endfunction
+
+task automatic short_judge(string label, nyl_trk_mix_stream stream,
+                           nyl_trk_mix_result classes[4], nyl_trk_mix_result records);
+  for (int index = 1; index < stream.frames.size(); index++) begin
+    short_gap_e kind;
+    int limit;
+    int lost;
+    nyl_trk_mix_result result;
+    limit = short_gap_limit(stream, index, kind);
+    result = classes[kind];
+    lost = mix_lost(label, stream, index, result);
+    if (lost < 0) continue;
+    result.boundaries++;
+    if (lost != 0) result.lost_boundaries++;
+    if (lost > result.worst_lost) begin
+      result.worst_lost = lost;
+      result.worst_text = $sformatf("%s, limit %0d", mix_boundary_text(label, stream, index,
+                                                                       lost), limit);
+    end
+    if (lost > limit)
+      fail($sformatf("%s, above the limit of %0d %s%s",
+                     mix_boundary_text(label, stream, index, lost), limit, ShortGapNames[kind],
+                     short_push_text(stream, index)));
+  end
+  mix_push(stream, records);
+endtask
+
+// Long frames from an idle engine ahead of the first short run, so that the
+// firmware is several jobs ahead when the short frames start
+function automatic void short_lead_in(ref int planes[$], ref int cols[$]);
+  for (int place = 0; place < ShortLeadFrames; place++) begin
+    planes.push_back($urandom_range(1, TrkMaxPlanes));
+    cols.push_back($urandom_range(LongFrameCols, LongFrameMaxCols));
+  end
+endfunction
+
+// Runs of frames of 1 to 15 columns followed back to back by runs of 16 to
+// 40 columns, against the allowances of the interface specification
+task automatic test_throughput_short(nyl_trk_env env);
+  nyl_trk_mix_result classes[4];
+  nyl_trk_mix_result records;
+  nyl_trk_mix_stream stream;
+  int planes[$];
+  int cols[$];
+  int ctxs[$];
+
+  init_contexts(env, 0, 3);
+  lookups_on(30, 0, 3);
+  env.source.gap_percent = 0;
+  env.apb.idle_max = 0;
+  foreach (classes[kind]) classes[kind] = new(ShortGapNames[kind]);
+  records = new("records");
+
+  // The estimator holds one short page and the other waits as the run
+  // starts, for every pair of plane counts, then three one-plane frames of
+  // 16 columns, the shortest long frames
+  short_lead_in(planes, cols);
+  for (int code = 0; code < TrkMaxPlanes * TrkMaxPlanes; code++) begin
+    planes.push_back($urandom_range(1, TrkMaxPlanes));
+    cols.push_back($urandom_range(1, 3));
+    planes.push_back(1 + code / TrkMaxPlanes);
+    cols.push_back(1);
+    planes.push_back(1 + code % TrkMaxPlanes);
+    cols.push_back(1);
+    for (int place = 0; place < 2 * ShortRunFrames; place++) begin
+      bit first;
+      first = place < ShortRunFrames;
+      planes.push_back(first ? 1 : $urandom_range(1, TrkMaxPlanes));
+      cols.push_back(first ? LongFrameCols : $urandom_range(LongFrameCols, LongFrameMaxCols));
+    end
+  end
+  foreach (planes[index]) ctxs.push_back($urandom_range(0, 3));
+  stream = new();
+  mix_send(env, "pairs", planes, cols, ctxs, stream);
+  short_judge("pairs", stream, classes, records);
+
+  // Random runs
+  planes.delete();
+  cols.delete();
+  ctxs.delete();
+  short_lead_in(planes, cols);
+  for (int run = 0; run < env.count(60); run++) begin
+    int shorts;
+    int longs;
+    bit tight;
+    shorts = $urandom_range(1, 5);
+    longs = $urandom_range(4, 8);
+    tight = $urandom_range(2) == 0;
+    for (int place = 0; place < shorts; place++) begin
+      planes.push_back($urandom_range(1, TrkMaxPlanes));
+      cols.push_back(($urandom_range(1) == 0) ? $urandom_range(1, 3) :
+                                                $urandom_range(1, LongFrameCols - 1));
+    end
+    for (int place = 0; place < longs; place++) begin
+      if (tight && place < ShortRunFrames) begin
+        planes.push_back(1);
+        cols.push_back(LongFrameCols);
+      end else begin
+        planes.push_back($urandom_range(1, TrkMaxPlanes));
+        cols.push_back(($urandom_range(1) == 0) ? LongFrameCols :
+                                                  $urandom_range(LongFrameCols + 1,
+                                                                 LongFrameMaxCols));
+      end
+    end
+  end
+  foreach (planes[index]) ctxs.push_back($urandom_range(0, 3));
+  stream = new();
+  mix_send(env, "random", planes, cols, ctxs, stream);
+  short_judge("random", stream, classes, records);
+
+  // Summary
+  env.apb.idle_max = 2;
+  foreach (classes[kind]) begin
+    note($sformatf("%s: %0d boundaries, %0d with cycles lost, worst %0d, submits at least %0d cycles ahead",
+                   classes[kind].name, classes[kind].boundaries, classes[kind].lost_boundaries,
+                   classes[kind].worst_lost, classes[kind].min_lead));
+    if (classes[kind].worst_text.len() != 0) note({"  worst: ", classes[kind].worst_text});
+    if (classes[kind].boundaries == 0)
+      fail($sformatf("no boundary %s was judged", classes[kind].name));
+  end
+  $display("METRIC short_gap_before_short_max %0d", classes[GapBeforeShort].worst_lost);
+  $display("METRIC short_gap_run_start_max %0d", classes[GapRunStart].worst_lost);
+  $display("METRIC short_gap_run_early_max %0d", classes[GapRunEarly].worst_lost);
+  $display("METRIC short_gap_run_late_max %0d", classes[GapRunLate].worst_lost);
+`ifndef NYL_NETLIST
+  $display("METRIC short_record_push_max %0d", records.worst_push);
+  note($sformatf("records pushed at most %0d cycles after TLAST, limit %0d for a visible record",
+                 records.worst_push, MaxRecordLatency));
+  if (records.worst_push > MaxRecordLatency)
+    fail($sformatf("record pushed %0d cycles after TLAST, limit %0d", records.worst_push,
+                   MaxRecordLatency));
+`endif
+endtask
+
+// =============================================================================
 // Latency
 // =============================================================================
 

@@ -309,6 +309,6 @@ fails, or a weakness found in review, with its reason.
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with +771.6 ps of setup slack at WC under the current constraints, to the forwarding register of the context unit, after `make synth-trk` on `521fe43`). |
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, so its whole path will be timed by `make pnr-trk`, which has not run. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
-| Engine input timing after short frames not exercised | `throughput_mix` starts each run with no page waiting and with room in the completion queue. The interface specification, section 5.3, allows up to 11 lost cycles after each of the first three frames of at least 16 columns that follow shorter frames, and bases the zero loss on at most 12 cycles of waiting per job, and no test sends those cases. |
+| Engine input timing after a one-column frame exceeds the interface | `throughput_short` fails and is listed as known. When a one-column, one-plane frame follows a page that ends while the estimator is idle, the input unit takes the short frame before the estimator has taken that page (a three-plane page's record is pushed 46 cycles after its TLAST beat, so it is taken at least three cycles after the beat). A short frame behind it then sees `s_axis_tready` low for 44 cycles when the page ahead has three planes, where the interface specification, section 5.3, gives the estimator's 43, and a frame of 16 columns or more behind it loses one cycle, where none is allowed. The other boundaries after short frames keep to the specification, including the 11 cycles after each of the first three long frames. No test measures the input timing while jobs wait for completion queue room, on which the specification bases the zero loss between long frames. |
 | Clear arcs switched on from the flow's step input | `syn/platform.tcl` finds the step from the first argument of the flow's `load_design` in the call frames, and switches the clear arcs on from the placed design. A change of that procedure in the flow scripts would leave them off during repair, which the routed timing still catches. |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
