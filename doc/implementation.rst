@@ -1079,10 +1079,11 @@ default build in the engine's test list that read no internal signal and
 inject no fault, each with its seed there, the 7 runs of the minimal build
 of the same tests, with their seeds, on the same netlist, and the three runs
 of ``throughput_mix`` (seeds 71 and 73 of the default build and 72 of the
-minimal build), which reads no internal signal under ``NYL_NETLIST``. The
-runs take ``TRK_GLS_JOBS`` jobs (2 by default) through
-``dv/tools/run_tests.py``, and a run passes on a clean exit whose last
-result line is ``TEST PASSED``.
+minimal build), which reads no internal signal under ``NYL_NETLIST``. The two
+runs of ``throughput_short``, which fail on the RTL and are listed as known
+there, are not in the list and have not been run on a netlist. The runs
+take ``TRK_GLS_JOBS`` jobs (2 by default) through ``dv/tools/run_tests.py``,
+and a run passes on a clean exit whose last result line is ``TEST PASSED``.
 
 The results of the steps of one ``make gls-trk TRK_GLS_JOBS=2`` on commit
 ``c270568`` are given in the table below. The netlist came from ``make
