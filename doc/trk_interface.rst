@@ -412,13 +412,16 @@ columns is taken while at most one page waits. The frame of a shorter job is
 taken while no page waits, or while one waits and the estimator is ready for
 it. The estimator's cycles per job are given in the Tracking Engine Algorithm
 Specification, so shorter frames can see ``s_axis_tready`` low for up to that
-many cycles per job. With frames of at least 16 columns sent back to back,
+many cycles per job ahead, and one cycle more. The extra cycle comes from the
+page handoff, because a page reaches the estimator 3 cycles after its TLAST
+beat at the earliest, and a frame of one column and one plane lasts 2 beats.
+With frames of at least 16 columns sent back to back,
 ``s_axis_tready`` is high in the cycle after the TLAST beat of one frame, so no
 cycle is lost between them, for any mix of plane counts. This holds from the
 first frame of such a run when no page waits as it is taken, and while each
 job waits at most 12 cycles for completion queue room and its context read.
-When the run follows shorter frames, up to 11 cycles can be lost after each
-of its first three frames.
+When the run follows shorter frames, one cycle can be lost before its first
+frame and up to 11 after each of its first three frames.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.

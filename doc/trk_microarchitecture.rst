@@ -305,7 +305,12 @@ each is at most 43 - 32 = 11 cycles.
 
 A frame of fewer than 16 columns waits after the TLAST beat before it until
 the estimator has taken that page or is idle. Short frames therefore go at
-the estimator's pace and lose at most its cycles per job at each boundary.
+the estimator's pace and lose at most its cycles per job ahead at each
+boundary, and one cycle more. That cycle is lost when a frame of one column
+and one plane (2 beats) is taken in the cycle after the TLAST beat of a page
+that an idle estimator takes 3 cycles after that beat. Two pages then wait
+for one cycle, so the frame behind it waits one cycle longer, and a frame of
+at least 16 columns behind it loses that one cycle.
 
 4.5 Record latency
 ------------------

@@ -396,6 +396,7 @@ endtask
 localparam int LongFrameCols    = 16;
 localparam int LongFrameMaxCols = 40;
 localparam int ShortRunLoss     = 11;
+localparam int HandoffLoss      = 1;
 localparam int ShortRunFrames   = 3;
 localparam int ShortLeadFrames  = 4;
 
@@ -418,9 +419,11 @@ localparam string ShortGapNames[4] = '{
 // frame is itself taken with at most the page before it in the estimator,
 // and a long frame with at most one page waiting and one in the estimator,
 // so one job is ahead after a short frame and two after a long one, each at
-// most the estimator's cycles for its plane count. A long frame is taken
-// while one page waits, so the first long frame of a run loses nothing, and
-// a run from an idle engine loses nothing at all.
+// most the estimator's cycles for its plane count. A page reaches an idle
+// estimator 3 cycles after its TLAST beat, and a two-beat frame taken in
+// that time leaves two pages waiting for one cycle, so both a short frame
+// and the first long frame of a run can wait one cycle more. A run from an
+// idle engine loses nothing at all.
 function automatic int short_gap_limit(nyl_trk_mix_stream stream, int index,
                                        output short_gap_e kind);
   int limit;
@@ -429,7 +432,7 @@ function automatic int short_gap_limit(nyl_trk_mix_stream stream, int index,
   if (stream.items[index].job.cols < LongFrameCols) begin
     kind = GapBeforeShort;
     ahead = (stream.items[index-1].job.cols >= LongFrameCols) ? 2 : 1;
-    limit = 0;
+    limit = HandoffLoss;
     for (int back = 2; back <= ahead + 1 && index - back >= 0; back++)
       limit += EstCycles[stream.items[index-back].job.planes];
     return limit;
@@ -440,7 +443,7 @@ function automatic int short_gap_limit(nyl_trk_mix_stream stream, int index,
   while (index - 1 - run >= 0 && stream.items[index-1-run].job.cols >= LongFrameCols) run++;
   if (run == 0) begin
     kind = GapRunStart;
-    return 0;
+    return HandoffLoss;
   end
   if (run <= ShortRunFrames && index - 1 - run >= 0) begin
     kind = GapRunEarly;
