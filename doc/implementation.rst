@@ -432,17 +432,19 @@ spanned 248 ps to 634 ps at BC (386 ps of skew), and hold repair stopped at
 its buffer limit. Built without the obstructions, the tree spans 220 ps to
 327 ps at BC, and the unit's estimate is 260 ps.
 
-Under the current constraints, seven units have been laid out, one at a
-time, with the sources, constraints and flow of commit ``2cf56a1``, which
-are the current ones. Six ran on that commit. ``nyl_banks`` ran on it up to
-global routing, in a run that was stopped during detailed routing, and the
-flow resumed it from detailed routing on commit ``6d61e4a``, which differs
-only in a checker module that is not synthesized. Its flow time is the sum
-of the step logs that produced the result. The results are given in the
-table below, from the routed design with extracted parasitics. Each figure
-was measured by ``make pnr-U`` for its unit ``U``, with four threads, and
-each check passed. The seven summaries also pass the check of the current
-sources (section 1).
+Under the current constraints, all eight units have been laid out, one at a
+time, with the sources and constraints of commit ``2cf56a1``, which are the
+current ones. Six ran on that commit. ``nyl_banks`` ran on it up to global
+routing, in a run that was stopped during detailed routing, and the flow
+resumed it from detailed routing on commit ``6d61e4a``, which differs only
+in a checker module that is not synthesized. Its flow time is the sum of the
+step logs that produced the result. ``nyl_cnu`` ran on commit ``cb70e1c``,
+which adds its wider macro channel and lower utilization and changes nothing
+for the other units. The results are given in the table below, from the
+routed design with extracted parasitics. Each figure was measured by ``make
+pnr-U`` for its unit ``U``, with four threads, and each check passed. The
+eight summaries also pass the check of the current sources (section 1).
+``make pnr``, which lays out every unit in one run, has not been run.
 
 ==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
 Unit                Cells   Area     Setup, WC  Setup, BC  Hold, WC  Hold, BC  Reset, WC  Tree, WC    Tree, BC    Flow time
@@ -454,6 +456,7 @@ Unit                Cells   Area     Setup, WC  Setup, BC  Hold, WC  Hold, BC  R
 ``nyl_code_table``  5,419   7,768.6  +235.2     +638.8     +80.6     +8.0      none       169 to 285  108 to 193  670 s
 ``nyl_sched``       16,556  2,086.6  +351.9     +579.1     +78.8     +24.8     none       152 to 173  86 to 101   883 s
 ``nyl_banks``       9,792   6,580.5  +104.4     +405.2     +56.7     +4.7      none       174 to 201  105 to 130  1,092 s
+``nyl_cnu``         27,674  9,686.6  +181.0     +511.7     +63.5     +12.7     none       290 to 354  179 to 237  2,107 s
 ==================  ======  =======  =========  =========  ========  ========  =========  ==========  ==========  =========
 
 Slacks and tree spans are in ps, rounded to the nearest ps, and areas in
@@ -462,21 +465,31 @@ block's outputs that the unit holds, and the worst setup path of each of
 ``nyl_out`` and ``nyl_ingest`` is that path, to ``m_axis_tuser`` and
 ``s_axis_tready``. No unit has a routing violation or an unrouted net. The
 flow time of ``nyl_ingest`` includes 16 minutes for which the run was
-stopped while CI used the machine. ``nyl_term``, ``nyl_sched`` and
-``nyl_banks`` hold no block output, so their reset sections state ``none``.
-The worst setup path of ``nyl_term`` runs from the ``term_verdict`` flop to
-its port, whose budget is 0.10 P. That of ``nyl_sched`` runs from the
-``cnu_sched_retire_column`` input to a busy flag of the column scoreboard,
-and its worst hold path at BC from a token register flop straight to the
-``core_out_tok`` port. The worst setup path of ``nyl_jobq`` runs from
-``pwdata`` to a slot descriptor, and its reset paths reach ``prdata`` and
-``pslverr``. The area of ``nyl_code_table`` includes its 26
-``fakeregfile_128x64`` macros (7,303.3 um2), and its worst hold path at BC
-runs from a write data flop to a macro's write data pin. The area of
+stopped while CI used the machine. ``nyl_term``, ``nyl_sched``,
+``nyl_banks`` and ``nyl_cnu`` hold no block output, so their reset sections
+state ``none``. The worst setup path of ``nyl_term`` runs from the
+``term_verdict`` flop to its port, whose budget is 0.10 P. That of
+``nyl_sched`` runs from the ``cnu_sched_retire_column`` input to a busy flag
+of the column scoreboard, and its worst hold path at BC from a token
+register flop straight to the ``core_out_tok`` port. The worst setup path of
+``nyl_jobq`` runs from ``pwdata`` to a slot descriptor, and its reset paths
+reach ``prdata`` and ``pslverr``. The area of ``nyl_code_table`` includes
+its 26 ``fakeregfile_128x64`` macros (7,303.3 um2), and its worst hold path
+at BC runs from a write data flop to a macro's write data pin. The area of
 ``nyl_banks`` includes its 20 ``fakeregfile_128x64`` macros (5,617.9 um2).
 Its worst setup path at WC runs from the read tile flop of a memory wrapper
 through the parity check to ``banks_core_rd_perr``, and its worst hold path
 at BC from the ``ingest_banks_wr_data`` input to a macro's write data pin.
+
+``nyl_cnu`` is laid out at Z = 16 on a 180.1 um square die at 30 %
+utilization. Its area includes its 2 ``fakeram7_64x256`` and 11
+``fakeregfile_128x64`` macros (6,202.1 um2). Its worst setup path at WC runs
+from a message flop of the write stage to the ``cnu_term_flip`` port, and
+its worst hold path at BC from a pin copy flop of the Q FIFO to a macro's
+read address pin. Hold repair put 1,965 buffers on 726 endpoints after the
+tree and 1,084 on 657 endpoints after global routing. The first detailed
+routing pass ended with 7,985 violations, the later passes left 587, 308,
+11, 5, 4, 4 and then none, and the router peaked at 11.8 GB.
 
 Two runs of these units came before the last changes of the flow. With the
 reset input of a unit at 0.30 P, ``nyl_out`` missed setup at WC by 74.0 ps
@@ -484,16 +497,13 @@ from ``rst_n`` to ``m_axis_tuser``, through three reset buffers, the clear
 arc of the output flop (113 ps at WC) and five buffers that hold repair had
 put on the output. With 0.25 P, and with the clear arcs timed only by the
 timing script, ``nyl_ingest`` missed by 3.6 ps from ``rst_n`` to
-``s_axis_tready``, because no repair of the flow saw that path. The
-remaining unit, ``nyl_cnu``, has not been laid out under the current
-constraints.
+``s_axis_tready``, because no repair of the flow saw that path.
 
-Every layout below was made under the earlier constraints (section 2), so
-the units that the table above does not hold must be laid out again. Their
-results are given in the table below. Slacks are from the routed
-design with extracted parasitics unless a stage is named. Each figure was
-measured by ``make pnr-U`` for its unit ``U``, on the sources given in the
-text.
+The layouts below were made under the earlier constraints (section 2), and
+the table above supersedes them. Their results are given in the table below.
+Slacks are from the routed design with extracted parasitics unless a stage
+is named. Each figure was measured by ``make pnr-U`` for its unit ``U``, on
+the sources given in the text.
 
 ==================  ===========================  ===========  ===========  ===========  ===========  =========  =====
 Unit                Stage reached                Setup, WC    Setup, BC    Hold, WC     Hold, BC     Unrouted   DRC
@@ -588,23 +598,23 @@ with 173 violations and routed clean. It ran on the sources before the
 shared pin copy loop of the memory wrapper, which leaves the unit's cells
 unchanged.
 
-``nyl_cnu`` at Z = 16 (23,866 cells, with 2 ``fakeram7_64x256`` and 11
-``fakeregfile_128x64``) was floorplanned on a 156.8 um square die, with its
-13 macros in two column pairs. The first attempt, with the tree built around
-the macros and the ports timed against 180 ps, stopped in clock tree
-synthesis when hold repair reached its buffer limit (914 endpoints, 5,773
-buffers). The second attempt, with the tree of this section and 260 ps,
-repaired hold at 563 endpoints with 1,476 buffers after the tree and at 263
-endpoints with 438 buffers after global routing, with no setup violation.
-Its first detailed routing pass ended with 5,915 violations after 43
-minutes, and the router had reached 10.3 GB when it was stopped, 6 minutes
-into the second pass, to keep the machine's memory for the other runs. It
-has no routed result. Both attempts ran on the sources before the check node
-unit drops the writes of a poisoned layer visit. The second attempt ran at
-40 % utilization with 16 um channels. Its centre channel faces the pins of
-eight ``fakeregfile_128x64`` macros, and where its violations lay was not
-recorded. The unit's layout now takes a 24 um channel between its column
-pairs and a floorplan utilization of 30 %.
+In its first two attempts, ``nyl_cnu`` at Z = 16 (23,866 cells, with 2
+``fakeram7_64x256`` and 11 ``fakeregfile_128x64``) was floorplanned on a
+156.8 um square die, with its 13 macros in two column pairs. The first
+attempt, with the tree built around the macros and the ports timed against
+180 ps, stopped in clock tree synthesis when hold repair reached its buffer
+limit (914 endpoints, 5,773 buffers). The second attempt, with the tree of
+this section and 260 ps, repaired hold at 563 endpoints with 1,476 buffers
+after the tree and at 263 endpoints with 438 buffers after global routing,
+with no setup violation. Its first detailed routing pass ended with 5,915
+violations after 43 minutes, and the router had reached 10.3 GB when it was
+stopped, 6 minutes into the second pass, to keep the machine's memory for
+the other runs. That attempt has no routed result. Both attempts ran on the
+sources before the check node unit drops the writes of a poisoned layer
+visit. The second attempt ran at 40 % utilization with 16 um channels. Its
+centre channel faces the pins of eight ``fakeregfile_128x64`` macros, and
+where its violations lay was not recorded. The third attempt, with a
+24 um channel between the column pairs and 30 % utilization, is given above.
 
 5. Gate-level test
 ==================

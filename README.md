@@ -55,13 +55,15 @@ completion record per job in an in-order completion queue.
 
 ## Status
 
-Every feature above is built and tested at the top level, and full-size
-synthesis meets the 2,604 ps clock under the current constraints. The block is not yet released, because
-`make pnr` does not pass every unit (see the known issues), and the `ID`
-register keeps its pre-release value 0x4E594C01. The read-threshold tracking
-engine is built and tested at its own top level, with its model, proofs,
-coverage, synthesis, mutants and gate-level runs, and its first layout
-misses setup at the slow corner (see the known issues).
+Every feature above is built and tested at the top level, full-size synthesis
+meets the 2,604 ps clock under the current constraints, and each of the eight
+layout units passes `make pnr-U` under them. `make pnr` has not been run as
+one run, and no run assembles the routed units (see the known issues). The
+block is not yet released, and the `ID` register keeps its pre-release value
+0x4E594C01. The read-threshold tracking engine is built and tested at its own
+top level, with its model, proofs, coverage, synthesis, mutants and gate-level
+runs, and its first layout misses setup at the slow corner (see the known
+issues).
 
 ## Documents
 
@@ -195,6 +197,7 @@ Implementation on ASAP7) gives the details.
 | Layout of `nyl_sched`, same | 16,556 cells, 2,086.6 um2, +351.9, +579.1, +78.8, +24.8 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_sched` |
 | `nyl_sched` alone at full size after the column counts, earlier constraints: worst setup slack at the slow corner, cells | +598.7 ps, 13,816 cells | at least 0 | `make synth-nyl_sched` |
 | Layout of `nyl_banks` (Z = 32), same, resumed from detailed routing on `6d61e4a`, which differs only in a checker | 9,792 cells (20 fakeregfile_128x64), 6,580.5 um2, +104.4, +405.2, +56.7, +4.7 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_banks` |
+| Layout of `nyl_cnu` (Z = 16), current constraints, commit `cb70e1c`, which adds its wider macro channel | 27,674 cells (2 fakeram7_64x256, 11 fakeregfile_128x64), 9,686.6 um2, +181.0, +511.7, +63.5, +12.7 ps, no block output, 0, 0 | no negative slack, 0, 0 | `make pnr-nyl_cnu` |
 | Reduced build netlist (102,443 cells) in Icarus, every flop and memory word unknown at the start: reset, register reads, a bad access, the code table clearing and one hard-read job, every control output known from the end of reset | passes | passes | `make gls` (`gls-reset`, `gls-x-decode`) |
 | Same netlist under the top-level testbench in Verilator, the 24 reduced CI runs that read no probe and inject no fault, each with its CI seed, with port checks against the reference model | 24 of 24 pass (725 jobs in 473,024 cycles) | all pass | `make gls` (`gls-decode`) |
 
@@ -289,7 +292,7 @@ fails, or a weakness found in review, with its reason.
 | Item | Reason |
 | --- | --- |
 | Hold before the clock tree | `make synth` passes at full size. Its -1.9 ps hold at the Q FIFO write-data pins comes before the clock tree, where only the flow's hold repair can fix it, so the check reports hold after synthesis without judging it. Hold is judged on routed designs only. |
-| Layout incomplete: `make pnr` fails | Under the current constraints (Nylon-LDPC Implementation on ASAP7, section 2) seven units pass `make pnr-U`: `nyl_term`, `nyl_out`, `nyl_ingest`, `nyl_jobq`, `nyl_code_table`, `nyl_sched` and `nyl_banks`, with the sources of commit `2cf56a1`. `nyl_cnu` has not been laid out under them. Under the earlier constraints (30 % of the period at each end of every port, an output hold of 20 ps, the ports of each unit timed against one fixed clock latency, reset assertion not timed) seven of the eight units had passed, `nyl_jobq` in its fourth attempt, and `nyl_cnu` (Z = 16) has no routed result after two attempts: its second ended the first detailed routing pass with 5,915 violations and was stopped at 10.3 GB to keep the machine's memory for other runs. The implementation specification, section 4, gives each run and its sources. |
+| `make pnr` not run in one go | Each of the eight layout units passes `make pnr-U` under the current constraints (Nylon-LDPC Implementation on ASAP7, section 4): `nyl_term`, `nyl_out`, `nyl_ingest`, `nyl_jobq`, `nyl_code_table` and `nyl_sched` on commit `2cf56a1`, `nyl_banks` on the same sources, resumed from detailed routing on `6d61e4a`, and `nyl_cnu` (Z = 16) on `cb70e1c`, which adds its wider macro channel. `make pnr`, which lays out every unit in one run, has not been run. |
 | Gate-level runs cover the port-level tests only | `make gls` runs 24 of the 48 reduced runs of the CI list on the reduced netlist in Verilator, every one that reads no hand-over probe and injects no fault, with checks at the ports only, and one decode in Icarus. The other 24 cannot run on a netlist, because 17 read the probes and 7 inject faults. The runs are zero-delay, routed netlists are not simulated, and the default and minimal builds are not simulated at gate level. Every run passes. The steps of `make gls` took 114 minutes in all on the loaded machine, and the whole target has not been timed on a quiet one, and the Icarus decode runs now wait out the code table clearing, so it is expected to exceed 20 minutes there. |
 | Fail-fast margin is thin | The worst job over every code used 0.994 of its bound in the default and minimal builds. The bound runs from the core taking the codeword, which the ports do not show. When every job ahead of it has pushed its record by the time the TLAST beat of its frame is accepted, the core takes the codeword E + 14 cycles after that beat, where E is the number of entries in the code's table, and one cycle later for each column of another frame written meanwhile. With no other frame loading, the bound is then L x T + E + 314 cycles from the TLAST beat. A job whose frame ends while the job ahead of it still decodes reaches the core later, and the bound does not cover that wait. |
 | One mutant waived | M20 sets a frozen bit in builds without early decision, where it is never stored. It is not proved equivalent. M18, which moves the first read of a codeword one cycle later and was waived, is now killed by the scheduler unit test. |
@@ -309,7 +312,7 @@ fails, or a weakness found in review, with its reason.
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with +771.6 ps of setup slack at WC under the current constraints, to the forwarding register of the context unit, after `make synth-trk` on `521fe43`). |
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its first layout (`make pnr-trk` on `6d61e4a`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +43.1 ps at WC and +484.9 ps at BC. |
-| Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the eight routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The seven routed decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
+| Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the nine routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The eight decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
 | Engine input timing while jobs wait for room not exercised | The interface specification, section 5.3, bases the zero loss between frames of at least 16 columns on at most 12 cycles of waiting per job for completion queue room and the context read. `throughput_mix` and `throughput_short` pop every record, so the completion queue never fills, and no test measures the input timing while jobs wait for room. |
 | `s_axis_tready` high with no job offered after a one-beat frame | A frame whose TLAST is on its first beat takes its job and ends it in one cycle. The TREADY flop is set in that cycle from the offer of the job just taken, so it is high in the next cycle whatever is offered then. With no job queued behind, the first beat of the next frame is accepted and discarded as an unknown frame, where the interface specification, section 5.3, keeps TREADY low until a job is offered. `one_beat_offer` fails on this and is listed as known in `dv/trk/tests/trk.list`. With the offer term of the flop gated by the frame take, on a copy of the sources that is not committed, the minimal build passed `one_beat_offer`, `framing`, `abort_one_beat`, `back_to_back`, `one_column` and `throughput_mix`, and the rest of the list was not run. |
