@@ -62,8 +62,8 @@ one run, and no run assembles the routed units (see the known issues). The
 block is not yet released, and the `ID` register keeps its pre-release value
 0x4E594C01. The read-threshold tracking engine is built and tested at its own
 top level, with its model, proofs, coverage, synthesis, mutants and gate-level
-runs, and its first layout misses setup at the slow corner (see the known
-issues).
+runs. One of its tests (`one_beat_offer`) fails and is listed as known, and
+its first layout misses setup at the slow corner (see the known issues).
 
 ## Documents
 
