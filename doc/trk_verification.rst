@@ -518,6 +518,10 @@ Test                Checks                                                      
 ``abort_queued``    Abort with up to 8 jobs outstanding, of which only the oldest
                     have their frames, at every position of the job queue, then
                     new jobs (section 6)
+``tag_reuse``       One tag submitted again as soon as its record is pushed, with no
+                    pop until 8 records wait, alone or with a job of another tag
+                    after each use, ``QUEUE_STATUS`` with the records waiting, then
+                    every record popped in order
 ==================  ==================================================================  ======
 
 Every test also checks every lookup response, every context write of the
@@ -557,23 +561,25 @@ Cover point             Event
 The checkers bound into the design carry the cover points given in the table
 below. They count in the coverage figures like those of ``nyl_trk_tb_cover``.
 
-=======================  ================================  =========================================================
-Cover point              Checker                           Event
-=======================  ================================  =========================================================
-``c_back_to_back``       ``nyl_trk_hist_checker``          Next job taken on its first beat in the cycle after the
-                                                           TLAST of a long frame
-``c_abort_counting``     ``nyl_trk_hist_checker``          Abort while a frame is counted, outside its TLAST beat
-``c_abort_take``         ``nyl_trk_hist_checker``          Frame taken in the abort cycle
-``c_frameless_take``     ``nyl_trk_hist_checker``          Aborted job taken without a frame
-``c_page_waits``         ``nyl_trk_hist_checker``          Page waiting for a busy estimator while a beat is
-                                                           offered between frames
-``c_count_behind_page``  ``nyl_trk_hist_checker``          Beat counted while a page waits for a busy estimator
-``c_close_waits``        ``nyl_trk_hist_checker``          Page moved to the page register after waiting for it
-                                                           in the count registers
-``c_page_abort``         ``nyl_trk_hist_checker``          Abort while a page waits for the estimator
-``c_tail_on_decoded``    ``nyl_trk_hist_count_checker``    Tail cycle after plane 2 meeting the decoded beat of the
-                                                           next column
-=======================  ================================  =========================================================
+============================  ================================  =========================================================
+Cover point                   Checker                           Event
+============================  ================================  =========================================================
+``c_back_to_back``            ``nyl_trk_hist_checker``          Next job taken on its first beat in the cycle after the
+                                                                TLAST of a long frame
+``c_abort_counting``          ``nyl_trk_hist_checker``          Abort while a frame is counted, outside its TLAST beat
+``c_abort_take``              ``nyl_trk_hist_checker``          Frame taken in the abort cycle
+``c_frameless_take``          ``nyl_trk_hist_checker``          Aborted job taken without a frame
+``c_page_waits``              ``nyl_trk_hist_checker``          Page waiting for a busy estimator while a beat is
+                                                                offered between frames
+``c_count_behind_page``       ``nyl_trk_hist_checker``          Beat counted while a page waits for a busy estimator
+``c_close_waits``             ``nyl_trk_hist_checker``          Page moved to the page register after waiting for it
+                                                                in the count registers
+``c_page_abort``              ``nyl_trk_hist_checker``          Abort while a page waits for the estimator
+``c_tail_on_decoded``         ``nyl_trk_hist_count_checker``    Tail cycle after plane 2 meeting the decoded beat of the
+                                                                next column
+``c_record_behind_same_tag``  ``nyl_trk_queue_checker``         Record of the followed tag pushed while an earlier
+                                                                record of that tag waits in the completion queue
+============================  ================================  =========================================================
 
 4.3 Coverage
 ------------
@@ -742,9 +748,12 @@ Target                          Unit                    Property                
 --------------
 
 The properties and the checker assertions that carry them in simulation are
-given in the table below. The queue checker follows the next job
-accepted instead of a fixed tag, and the context checker states the held
-write rules for every context at once.
+given in the table below. The queue checker follows the tag of the next job
+accepted instead of a fixed tag, together with every later job of that tag up
+to the pop of its last record. The proof follows a record of its tag only
+when no earlier record of the tag waits, so a record pushed behind another of
+its tag is followed in simulation only (``tag_reuse``). The context checker
+states the held write rules for every context at once.
 
 ===========================  =================================  ==========================================================
 Property                     Checker assertion                  Rule

@@ -865,6 +865,18 @@ its seed with ``+SEED``. The configurations column lists where CI runs it.
      - Aborts repeated at one point of the decode; interface
        specification, section 6.4
      - default
+   * - ``tag_reuse``
+     - With the completion poller parked, one tag is submitted again as
+       soon as its record is pushed, so its records wait in the completion
+       queue one behind another. In two of the four rounds a job of another
+       tag follows each use of the tag, in the other two the tag is used
+       alone. Every round ends with 16 records waiting, which
+       ``QUEUE_STATUS`` must show, and the records are then popped and
+       checked in order. Each round starts with both queues empty, so the
+       job queue checker follows the tag from its first use.
+     - Interface specification, sections 4.3 and 6.5;
+       ``c_record_behind_same_tag``
+     - minimal, reduced
 
 3.1 Fault hooks
 ---------------
@@ -1331,6 +1343,8 @@ Cover point                       Checker                     Event             
                                                               mask holds a lane that was frozen when read, to a
                                                               column whose count a flush cleared (early-decision
                                                               builds)
+``c_record_behind_same_tag``      ``nyl_jobq_checker``        Record of the followed tag pushed while an earlier    ``tag_reuse``
+                                                              record of that tag waits in the completion queue
 ================================  ==========================  ====================================================  ======================
 
 4.4 Running coverage
@@ -1541,10 +1555,12 @@ reads the harness with ``read_slang``, so the proof properties are immediate
 assertions. Every property is also a concurrent assertion of the unit's
 bound checker, and so runs in every simulation. Most are written on the same
 shadow logic in a section at the end of the checker (``a_track_*``), which
-reads unit internals by upward names. There the job checker follows the next
-job accepted instead of a fixed tag, and the scheduler checker follows every
-column. Three output rules were already asserted by the checker. A proof
-that fails, ends undecided or cannot run fails ``make formal``.
+reads unit internals by upward names. There the job checker follows the tag
+of the next job accepted instead of a fixed tag, together with every later job
+of that tag up to the pop of its last record, and the scheduler checker
+follows every column. Three output rules were already asserted by the
+checker. A proof that fails, ends undecided or cannot run fails ``make
+formal``.
 
 6.1 Proofs
 ----------
@@ -1718,6 +1734,10 @@ The following are not covered by the proofs:
 * Two banks can be loading at once, and the bank proof leaves the bank that
   ``nyl_ingest`` writes free. The rule that its writes go to the newer claim
   (``a_one_loading``) is asserted in simulation only.
+* The job proof follows a record of the tracked tag only when no earlier
+  record of that tag waits in the completion queue. A record pushed behind
+  another of its tag is followed to ``CPL_HEAD0`` in simulation only, by
+  ``a_track_record_at_head``, which ``tag_reuse`` exercises.
 
 6.4 Running
 -----------

@@ -220,10 +220,12 @@ module nyl_trk_queue_checker
   // Formal proof properties, tracked job life cycle
   // ===========================================================================
 
-  // One job at a time is followed from its submit to the pop of its record,
-  // with counts kept from the unit ports only. The proof in dv/trk/formal
-  // tracks any fixed tag instead of the next one accepted. The head record is
-  // read by an upward name, so this section needs no new ports.
+  // One tag at a time is followed. Following starts at the next job accepted
+  // while no tag is followed and ends at the pop of the tag's last record, and
+  // every job of the tag submitted in between is followed too, also behind
+  // waiting records of the tag. Counts are kept from the unit ports only. The
+  // proof in dv/trk/formal tracks any fixed tag instead. The head record is read
+  // by an upward name, so this section needs no new ports.
   logic [     TrkTagW-1:0] track_tag_q;
   logic [     TrkTagW-1:0] track_tag;
   logic [TrkQueueCntW-1:0] track_outstanding_q;
@@ -237,11 +239,13 @@ module nyl_trk_queue_checker
   logic                    track_job_taken_q;
   logic [TrkQueueCntW-1:0] track_job_ahead_q;
   logic [TrkQueueCntW-1:0] track_take_ahead_q;
-  logic                    track_record_live_q;
-  logic [TrkQueueCntW-1:0] track_record_ahead_q;
+  logic [ TrkCplDepth-1:0] track_record_q;
+  logic [ TrkCplDepth-1:0] track_record_kept;
+  logic [ TrkCplDepth-1:0] track_record_d;
+  logic [   TrkQueueW-1:0] track_record_ahead;
   logic [     TrkTagW-1:0] track_head_tag;
 
-  assign track_active = track_job_live_q || track_record_live_q;
+  assign track_active = track_job_live_q || track_record_q != '0;
   assign track_tag = track_active ? track_tag_q : regs_queue_wdata[TrkTagW-1:0];
   assign track_accept = submit_ok && regs_queue_wdata[TrkTagW-1:0] == track_tag;
   assign track_handed = track_active && hist_regs_offer_take &&
@@ -294,22 +298,23 @@ module nyl_trk_queue_checker
     end
   end
 
-  // Record in the completion queue
+  // Records of the tag in the completion queue, bit n set for a record with n
+  // records ahead of it
+  assign track_record_kept  = pop_ok ? track_record_q >> 1 : track_record_q;
+  assign track_record_ahead = TrkQueueW'(track_records_q - TrkQueueCntW'(pop_ok));
+
+  always_comb begin
+    track_record_d = track_record_kept;
+    if (track_complete) begin
+      track_record_d[track_record_ahead] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_record_live_q  <= 1'b0;
-      track_record_ahead_q <= '0;
-    end else if (!track_record_live_q) begin
-      if (track_complete) begin
-        track_record_live_q  <= 1'b1;
-        track_record_ahead_q <= track_records_q - TrkQueueCntW'(pop_ok);
-      end
-    end else if (pop_ok) begin
-      if (track_record_ahead_q == '0) begin
-        track_record_live_q <= 1'b0;
-      end else begin
-        track_record_ahead_q <= track_record_ahead_q - 1'b1;
-      end
+      track_record_q <= '0;
+    end else begin
+      track_record_q <= track_record_d;
     end
   end
 
@@ -335,11 +340,13 @@ module nyl_trk_queue_checker
 
   a_track_record_at_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   track_record_live_q && track_record_ahead_q == '0 |->
-                   cpl_count_q != '0 && track_head_tag == track_tag_q);
+                   track_record_q[0] |-> cpl_count_q != '0 && track_head_tag == track_tag_q);
 
   a_track_records_counted :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_count_q == track_records_q);
+
+  c_record_behind_same_tag :
+  cover property (@(posedge clk) disable iff (!rst_n) track_complete && track_record_kept != '0);
 
 endmodule
 

@@ -1766,6 +1766,7 @@ package nyl_tb_pkg;
   `NYL_TEST_RUNNER(parity_drop_abort,  test_parity_drop_abort(env))
   `NYL_TEST_RUNNER(abort_repeat,   test_abort_repeat(env))
   `NYL_TEST_RUNNER(abort_repeat_fixed, test_abort_repeat(env, RepeatFixedDelay))
+  `NYL_TEST_RUNNER(tag_reuse,      test_tag_reuse(env))
 
   `undef NYL_TEST_RUNNER
 
@@ -1855,6 +1856,7 @@ package nyl_tb_pkg;
       "parity_drop_abort":  nyl_run_parity_drop_abort::run(env);
       "abort_repeat":   nyl_run_abort_repeat::run(env);
       "abort_repeat_fixed": nyl_run_abort_repeat_fixed::run(env);
+      "tag_reuse":      nyl_run_tag_reuse::run(env);
       default: begin
         fail($sformatf("unknown test %s", env.test_name));
         return;

@@ -1412,3 +1412,55 @@ task automatic test_abort_repeat(nyl_env env, int fixed_delay = 0);
   $display("COVER abort_repeat_limits %0d", counts[RepeatLimitStop]);
   env.check_errors("abort repeat");
 endtask
+
+// =============================================================================
+// tag_reuse
+// =============================================================================
+
+// With the poller parked, one tag is submitted again as soon as its record is
+// pushed, so its records wait in the completion queue one behind another.
+// Even rounds follow each use with a job of another tag, odd rounds use the
+// tag alone, and every round ends with 16 records waiting. Each round starts
+// with both queues empty, so the tag is the first one accepted.
+task automatic test_tag_reuse(nyl_env env);
+  string name;
+  real rate;
+  name = env.main_code_name();
+  rate = error_rate(name, RateLow);
+  env.load_code(0, env.code(name));
+
+  for (int round = 0; round < env.count(4); round++) begin
+    nyl_job job;
+    nyl_job last;
+    bit others;
+    int tag;
+    int uses;
+    string where;
+    others = round % 2 == 0;
+    uses = others ? CplDepth / 2 : CplDepth;
+    where = $sformatf("round %0d, %0d uses of one tag", round, uses);
+    env.board.stop();
+    tag = env.alloc_tag();
+
+    for (int reuse = 0; reuse < uses; reuse++) begin
+      job = env.make_job(0, rate, 20, "tag reused while its records wait");
+      env.submit(job, tag);
+      env.send(job);
+      last = job;
+      if (others) begin
+        last = env.make_job(0, rate, 20, "other tag between the uses");
+        env.submit(last);
+        env.send(last);
+      end
+      while (env.probe.pushed[tag] < longint'(job.submit_cycle)) @(posedge env.ctrl.clk);
+    end
+    while (env.probe.pushed[last.cfg.tag] < longint'(last.submit_cycle))
+      @(posedge env.ctrl.clk);
+
+    env.check_queue_status(0, others ? 2 * uses : uses, {where, ", records waiting"});
+    env.board.polling = 1'b1;
+    env.wait_idle(where);
+    env.check_errors(where);
+    env.check_queue_status(0, 0, {where, ", drained"});
+  end
+endtask

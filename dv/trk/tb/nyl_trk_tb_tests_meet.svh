@@ -162,3 +162,63 @@ task automatic sticky_meet(nyl_trk_env env);
     env.check_errors();
   end
 endtask
+
+// =============================================================================
+// Tag submitted again while its records wait
+// =============================================================================
+
+// Job of one to three planes on a context, submitted with the given tag and sent
+task automatic reuse_job(nyl_trk_env env, int ctx, int tag);
+  nyl_trk_job_t job;
+  nyl_trk_tb_job item;
+  nyl_trk_beat_t beats[$];
+  job = env.random_job(ctx, $urandom_range(1, 3), $urandom_range(2, 12));
+  if (env.word_known[ctx]) job.read_offset = nyl_trk_round_offset(env.model.words[ctx].offset);
+  env.random_page(job, 4, beats);
+  env.submit(job, tag, item);
+  if (item == null) fail($sformatf("submit of tag %0d with its records waiting refused", tag));
+  else env.send(item, beats);
+endtask
+
+// One tag is submitted again once its record is in the completion queue, and
+// no record is popped until the round ends, so the tag's records wait one
+// behind another. Even rounds follow each use with a job of another tag, odd
+// rounds use the tag alone, and every round ends with 8 records waiting. Each
+// round starts with both queues empty, so the tag is the first one accepted.
+task automatic test_tag_reuse(nyl_trk_env env);
+  init_contexts(env, 0, 3);
+  for (int round = 0; round < env.count(4); round++) begin
+    bit others;
+    int tag;
+    int uses;
+    int records;
+    others = round % 2 == 0;
+    uses = others ? TrkCplDepth / 2 : TrkCplDepth;
+    tag = env.new_tag();
+    records = 0;
+
+    for (int reuse = 0; reuse < uses; reuse++) begin
+      reuse_job(env, (round + reuse) % 4, tag);
+      records++;
+      if (others) begin
+        reuse_job(env, (round + reuse + 1) % 4, env.new_tag());
+        records++;
+      end
+
+      // The model retires the jobs whose records are in, which frees the tag
+      wait_records(env, records);
+      while (env.model.jobs.size() != 0) begin
+        nyl_trk_cpl_t unused;
+        if (!env.model.complete(unused)) begin
+          fail("model cannot complete a job the engine completed");
+          break;
+        end
+      end
+    end
+
+    env.reg_expect(TrkRegQueueStatus, 32'(records) << 8,
+                   $sformatf("QUEUE_STATUS with %0d records of round %0d", records, round));
+    env.drain();
+    env.check_errors();
+  end
+endtask
