@@ -1675,6 +1675,12 @@ Property                   Checker assertion               Rule
                                                            pass flag set
 =========================  ==============================  ============================================================
 
+The job checker also compares the job queue's outstanding and untaken jobs
+and the completion FIFO's records with the counts it keeps from the unit
+ports (``a_track_jobs_counted``, ``a_track_records_counted``). The job proof
+holds these relations among its induction invariants (``h_counts``,
+``h_taken`` and ``h_cpl_counts``).
+
 ``p_model_fifo`` checks that the Q FIFO of the timing model holds at most
 two layers and has no simulation form. The scheduler harness holds further
 invariants (``h_*``) that make the induction go through. They relate the scoreboard, the own bits, the prefetch

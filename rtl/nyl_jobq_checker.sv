@@ -519,6 +519,15 @@ module nyl_jobq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    track_record_q[0] |-> cpl_count_q != '0 && track_head_tag == track_tag_q);
 
+  // Queue counts against the counts kept from the ports
+  a_track_jobs_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_count_q == track_outstanding_q &&
+                   job_count_q - taken_count == track_untaken_q);
+
+  a_track_records_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_count_q == track_records_q);
+
   c_record_behind_same_tag :
   cover property (@(posedge clk) disable iff (!rst_n) track_complete && track_record_kept != '0);
 
