@@ -1025,10 +1025,14 @@ checks of section 2 run in every test and are named by their check name.
        ABORTED. Frame shape, pass flag, record and ``ERR_STATUS`` are
        checked exactly
    * - ``LATE_ABORT`` set when the record is pushed
-     - ``abort_held``, ``abort_boundary``, ``abort``
+     - ``abort_held``, ``abort_boundary``, ``abort``; job queue checker
+       in every run
      - Clear while the record waits behind a full completion queue, set
        after the pop lets it in, and ``ABORT_MISS`` instead when the push
-       is in or before the access cycle
+       is in or before the access cycle. ``a_late_abort_on_push`` checks
+       in every cycle that each push with the late-abort flag sets the bit,
+       also against a clear in its cycle, that nothing else sets it and
+       that only a write of one clears it
    * - ``ABORT`` writes never refused
      - ``abort_held``; Abort outcome check of every run
      - No ``pslverr`` on any ``ABORT`` write, also one that sets

@@ -373,23 +373,29 @@ module nyl_jobq_checker
   a_abort_no_error :
   assert property (@(posedge clk) disable iff (!rst_n) write_abort |-> !apb_error);
 
-  // A late abort is reported with the record it belongs to
+  // A late abort is reported with the record it belongs to. Every late-abort
+  // push sets LATE_ABORT, also against a clear in its cycle, and only such a
+  // push sets it.
   logic late_abort_push_q;
   logic late_abort_set_q;
+  logic late_abort_clear_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late_abort_push_q <= 1'b0;
-      late_abort_set_q  <= 1'b0;
+      late_abort_push_q  <= 1'b0;
+      late_abort_set_q   <= 1'b0;
+      late_abort_clear_q <= 1'b0;
     end else begin
-      late_abort_push_q <= cpl_push && out_jobq_cpl_late_abort;
-      late_abort_set_q  <= err_q[ErrLateAbort];
+      late_abort_push_q  <= cpl_push && out_jobq_cpl_late_abort;
+      late_abort_set_q   <= err_q[ErrLateAbort];
+      late_abort_clear_q <= write_err_status && pwdata[ErrLateAbort];
     end
   end
 
   a_late_abort_on_push :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   err_q[ErrLateAbort] && !late_abort_set_q |-> late_abort_push_q);
+                   err_q[ErrLateAbort] ==
+                   (late_abort_push_q || (late_abort_set_q && !late_abort_clear_q)));
 
   // ===========================================================================
   // Tracked job life cycle
