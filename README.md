@@ -318,3 +318,4 @@ fails, or a weakness found in review, with its reason.
 | `s_axis_tready` high with no job offered after a one-beat frame | A frame whose TLAST is on its first beat takes its job and ends it in one cycle. The TREADY flop is set in that cycle from the offer of the job just taken, so it is high in the next cycle whatever is offered then. With no job queued behind, the first beat of the next frame is accepted and discarded as an unknown frame, where the interface specification, section 5.3, keeps TREADY low until a job is offered. `one_beat_offer` fails on this and is listed as known in `dv/trk/tests/trk.list`. With the offer term of the flop gated by the frame take, on a copy of the sources that is not committed, the minimal build passed `one_beat_offer`, `framing`, `abort_one_beat`, `back_to_back`, `one_column` and `throughput_mix`, and the rest of the list was not run. |
 | Clear arcs switched on from the flow's step input | `syn/platform.tcl` finds the step from the first argument of the flow's `load_design` in the call frames, and switches the clear arcs on from the placed design. A change of that procedure in the flow scripts would leave them off during repair, which the routed timing still catches. |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
+| Job queue checks with cases no run reaches | The job queue checkers follow every record of a reused tag, but the job order proofs (`make formal`, `make formal-trk`) still follow a record of the tracked tag only when no earlier record of that tag waits. No test clears `LATE_ABORT` in the cycle of a late-abort push, which `a_late_abort_on_push` covers. In the `queue_traffic` run on seed 49 no accepted pop meets a push, and whether another CI run reaches that case was not checked. The engine's queue checker compares its record count with the queue, but has no check of its job counts like the decoder's `a_track_jobs_counted`. |
