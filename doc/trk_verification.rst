@@ -664,15 +664,15 @@ File                     Points                                  Reason
 =======================  ======================================  ==================================================
 
 The figures of the current sources are given in the table below. They were
-measured with ``make test-trk`` and ``make coverage-trk`` on commit
-``f455b2a``.
+measured with ``make test`` and ``make coverage`` in a run of ``.ci/run`` on
+a clean clone of commit ``9266380``.
 
 ==============================================  ================  ============
 Figure                                          Result            Target
 ==============================================  ================  ============
 Lines of ``rtl/nyl_trk.f``, checkers excluded   99.7 % (314/315)  >= 90 %
 Branches                                        99.6 % (443/445)  >= 90 %
-Cover points of the testbench and checkers      34 of 34          All
+Cover points of the testbench and checkers      35 of 35          All
 Points excluded                                 9
 ==============================================  ================  ============
 

@@ -1387,13 +1387,13 @@ uninstrumented ones, but a CI run executes every run once instead of twice.
 --------------------
 
 The figures below were measured with ``make coverage`` in a run of ``.ci/run``
-on a clean clone of commit ``994666a``, over the runs of ``dv/tests/ci.list``
+on a clean clone of commit ``9266380``, over the runs of ``dv/tests/ci.list``
 and the unit tests. Only the files of the decoder's file list
 (``rtl/nyl.f``) are counted. Both figures are above the 90 % target, and all
-83 cover points were hit, 69 of the testbench and 14 of the checkers. The
+84 cover points were hit, 69 of the testbench and 15 of the checkers. The
 points not hit are the saturation arms of the ``nyl_cnu_read`` and
 ``nyl_cnu_write`` adders and the ``return`` arms of ``nyl_sched`` described
-in 4.1. ``c_frozen_checked_after_flush`` was hit 27,504 times in that run.
+in 4.1. ``c_frozen_checked_after_flush`` was hit 28,792 times in that run.
 On the reduced build, each run alone with ``make sim-run``, it was hit 5,938
 times by ``abort_repeat`` (seed 126), 139 times by ``code_limits`` and 273
 times by ``repeat_columns``, and not by ``early_decision``.

@@ -104,12 +104,13 @@ unchanged copy of each testbench compiles nothing and a mutant recompiles
 only the C++ that its fault changes. CI must finish within 30 minutes on
 eight cores and within 100 minutes on two.
 
-`.ci/run` passed on a clean clone of commit `994666a` with no HOME on eight
-cores, with no other work on the machine, in 731 s (12 min 11 s) of wall
-time and 5,622 s of CPU time: `make lint` 11 s, `make elab` 49 s, `make
-test` 393 s (116 top-level runs of the decoder and 68 of the tracking engine,
-no failure) with `make formal` beside it (310 s), `make coverage` 2 s and
-`make mutants` 275 s (59 killed, M20 waived).
+`.ci/run` passed on a clean clone of commit `9266380` with an empty HOME on
+eight cores, with no other work on the machine, in 741 s (12 min 21 s) of
+wall time and 5,489 s of CPU time: `make lint` 12 s, `make elab` 48 s, `make
+test` 413 s (119 top-level runs of the decoder and 74 of the tracking engine,
+no failure other than the two runs of `one_beat_offer` listed as known) with
+`make formal` beside it (297 s), `make coverage` 2 s and `make mutants` 267 s
+(59 killed, M20 waived).
 
 On the same commit, held to two cores (`taskset -c 0,1`) on a clean clone
 with no HOME while a layout ran on the other six, it passed in 2,508 s (41 min
@@ -163,13 +164,13 @@ target that measured it.
 | Three-plane soft read, SNR at a frame error rate of 10^-2 (2,000 codewords a point, limit 20): fixed-point model 6.273 dB, floating-point sum-product 6.207 dB | 0.066 dB gap | at most 0.25 dB | `make fer` |
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
 | RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919) | at least 90 % each | `make coverage` |
-| Test plan cover points hit, testbench and checkers | 83 of 83 (69 and 14) | all | `make coverage` |
-| RTL line and branch coverage of the tracking engine over the tests of `make test-trk`, checkers excluded, commit `f455b2a` | 99.7 % of lines (314/315), 99.6 % of branches (443/445), 34 of 34 cover points of its testbench and checkers | at least 90 % each, every cover point | `make coverage` (`make coverage-trk`) |
+| Test plan cover points hit, testbench and checkers | 84 of 84 (69 and 15) | all | `make coverage` |
+| RTL line and branch coverage of the tracking engine over the tests of `make test-trk`, checkers excluded, commit `9266380` | 99.7 % of lines (314/315), 99.6 % of branches (443/445), 35 of 35 cover points of its testbench and checkers | at least 90 % each, every cover point | `make coverage` (`make coverage-trk`) |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
 | Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
 
 The rows of `make sim-run`, `make coverage`, `make formal` and `make mutants`
-give the figures of the CI run on commit `994666a` above, which runs the same
+give the figures of the CI run on commit `9266380` above, which runs the same
 tests and seeds. The early-decision and frame-error figures come from the
 reference model. The RTL matches the model bit for bit, including the three
 write counters, in the `early_decision` and `throughput` tests of `make test`.
