@@ -113,10 +113,10 @@ no failure other than the two runs of `one_beat_offer` listed as known) with
 (59 killed, M20 waived).
 
 On the same commit, held to two cores (`taskset -c 0,1`) on a clean clone
-with no HOME while a layout ran on the other six, it passed in 2,508 s (41 min
-48 s) of wall time and 4,967 s of CPU time: `make lint` 14 s, `make elab`
-88 s, `make test` 1,218 s, `make formal` 253 s after it, `make coverage` 2 s
-and `make mutants` 932 s.
+with an empty HOME and no other work on the machine, it passed in 2,750 s (45
+min 50 s) of wall time and 5,421 s of CPU time: `make lint` 13 s, `make elab`
+72 s, `make test` 1,270 s, `make formal` 297 s after it, `make coverage` 2 s
+and `make mutants` 1,096 s.
 
 The make targets are listed in the table below.
 
