@@ -52,7 +52,7 @@ CLOCK_TOLERANCE = 0.011
 # lists of the constraint file and the timing script are checked against the
 # RTL. The tracking engine is a block of its own.
 RTL = os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "rtl")
-BLOCK_TOPS = {"nyl_trk_top": "nyl_trk_top"}
+ENGINE_TOP = "nyl_trk_top"
 OUTPUT_PORT = re.compile(r"^\s*output\s+logic\b[^/\n]*?(\w+)\s*,?\s*(?://.*)?$", re.MULTILINE)
 
 # Sections of a routed design only. Before the tree the clock is ideal, the
@@ -71,6 +71,15 @@ UNJUDGED = {"synth": {"hold"}}
 def below_zero(value):
     """A slack rounded to -0.0 in the summary was below zero."""
     return math.copysign(1.0, value) < 0
+
+
+def read_text(path):
+    """A file's text, or None and the reason it could not be read."""
+    try:
+        with open(path, encoding="utf-8") as handle:
+            return handle.read(), None
+    except OSError as error:
+        return None, error.strerror
 
 
 def parse(path):
@@ -254,11 +263,9 @@ def check_reports(folder, stage):
              for corner in ("WC", "BC") for kind in ("setup", "hold")]
     for name, kind in names:
         path = os.path.join(folder, name)
-        try:
-            with open(path, encoding="utf-8") as handle:
-                text = handle.read()
-        except OSError as error:
-            errors.append(f"report {path}: {error.strerror}")
+        text, reason = read_text(path)
+        if text is None:
+            errors.append(f"report {path}: {reason}")
             continue
         if not re.search(rf"^\s*{NUMBER}\s+slack \((MET|VIOLATED)\)", text, re.MULTILINE):
             errors.append(f"report {path}: no slack line")
@@ -273,11 +280,9 @@ def check_reports(folder, stage):
 def check_reset_outputs(folder, sections):
     """The reset section must count the block outputs that the constraints hold."""
     path = os.path.join(folder, "nyl_route_ports.sdc")
-    try:
-        with open(path, encoding="utf-8") as handle:
-            text = handle.read()
-    except OSError as error:
-        return [f"report {path}: {error.strerror}"]
+    text, reason = read_text(path)
+    if text is None:
+        return [f"report {path}: {reason}"]
     outputs = set()
     for names in re.findall(r"^set_output_delay .*\[get_ports \{(.*)\}\]$", text, re.MULTILINE):
         outputs.update(names.split())
@@ -285,12 +290,11 @@ def check_reset_outputs(folder, sections):
         return [f"report {path}: no output delay"]
 
     name = dict(sections.get("design", [])).get("name")
-    top = os.path.join(RTL, BLOCK_TOPS.get(name, "nyl_top") + ".sv")
-    try:
-        with open(top, encoding="utf-8") as handle:
-            listed = set(OUTPUT_PORT.findall(handle.read()))
-    except OSError as error:
-        return [f"block top {top}: {error.strerror}"]
+    top = os.path.join(RTL, (ENGINE_TOP if name == ENGINE_TOP else "nyl_top") + ".sv")
+    text, reason = read_text(top)
+    if text is None:
+        return [f"block top {top}: {reason}"]
+    listed = set(OUTPUT_PORT.findall(text))
     if not listed:
         return [f"block top {top}: no output port"]
     held = sum(1 for port in outputs if re.sub(r"\[\d+\]$", "", port) in listed)
@@ -307,11 +311,9 @@ def check_reset_outputs(folder, sections):
 
 def check_cells(stat, limit):
     """Cell count of a synthesized netlist against the layout limit."""
-    try:
-        with open(stat, encoding="utf-8") as handle:
-            text = handle.read()
-    except OSError as error:
-        return None, [f"{stat}: {error.strerror}"]
+    text, reason = read_text(stat)
+    if text is None:
+        return None, [f"{stat}: {reason}"]
     counts = re.findall(r"^\s*(\d+)\s+\S+\s+cells$", text, re.MULTILINE)
     if len(counts) != 1:
         return None, [f"{stat}: expected one cell count, found {len(counts)}"]
