@@ -40,6 +40,12 @@ module nyl_trk_hist
   // for a busy estimator
   localparam int unsigned LongCols = 16;
 
+  // Page slots ahead of the estimator, and widths of their count and of the
+  // pages waiting in all
+  localparam int unsigned PageDepth = 2;
+  localparam int unsigned PagesW = 2;
+  localparam int unsigned WaitW = 3;
+
   typedef enum logic [1:0] {
     FrameIdle    = 2'd0,
     FrameCount   = 2'd1,
@@ -294,76 +300,107 @@ module nyl_trk_hist
   assign ended_head  = ended_q[ended_rd_q];
 
   // ===========================================================================
-  // Page register
+  // Page slots
   // ===========================================================================
 
-  // The oldest ended job moves to the page register with the accumulator
-  // sums once its counts are complete and the register is free or being
-  // taken. The move clears the accumulators.
-  logic          page_valid_q;
-  logic          page_valid_d;
-  logic          page_take;
-  nyl_trk_page_t page_q;
+  // The oldest ended job moves to a page slot with the accumulator sums once
+  // its counts are complete and a slot is free after this cycle's take. The
+  // move clears the accumulators. Slot 0 is offered to the estimator, and a
+  // take shifts slot 1 into it.
+  logic          [PageDepth-1:0] page_valid_q;
+  logic          [PageDepth-1:0] page_valid_d;
+  logic          [  PagesW-1:0] pages_kept;
+  logic          [  PagesW-1:0] pages_d;
+  logic                          page_take;
+  logic                          close_slot;
+  nyl_trk_page_t [PageDepth-1:0] page_q;
+  nyl_trk_page_t                 page_new;
 
-  assign page_take    = page_valid_q && est_hist_page_ready;
-  assign close        = counts_done && (!page_valid_q || page_take);
-  assign page_valid_d = close || page_valid_q && !page_take;
+  assign page_take  = page_valid_q[0] && est_hist_page_ready;
+  assign pages_kept = PagesW'(page_valid_q[0]) + PagesW'(page_valid_q[1]) - PagesW'(page_take);
+  assign close      = counts_done && pages_kept < PagesW'(PageDepth);
+  assign close_slot = pages_kept != '0;
+  assign pages_d    = pages_kept + PagesW'(close);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PageDepth; slot++) begin
+      page_valid_d[slot] = pages_d > PagesW'(slot);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      page_valid_q <= 1'b0;
+      page_valid_q <= '0;
     end else begin
       page_valid_q <= page_valid_d;
     end
   end
 
+  always_comb begin
+    page_new.job         = ended_head.job;
+    page_new.aborted     = ended_head.aborted || regs_units_abort;
+    page_new.input_error = ended_head.input_error;
+    page_new.n0          = count_n0;
+    page_new.n1          = count_n1;
+    page_new.e10         = count_e10;
+    page_new.e01         = count_e01;
+  end
+
+  // An abort marks every waiting page, including one that shifts
   always_ff @(posedge clk) begin
-    if (close) begin
-      page_q.job         <= ended_head.job;
-      page_q.aborted     <= ended_head.aborted || regs_units_abort;
-      page_q.input_error <= ended_head.input_error;
-      page_q.n0          <= count_n0;
-      page_q.n1          <= count_n1;
-      page_q.e10         <= count_e10;
-      page_q.e01         <= count_e01;
+    if (close && !close_slot) begin
+      page_q[0] <= page_new;
+    end else if (page_take) begin
+      page_q[0]         <= page_q[1];
+      page_q[0].aborted <= page_q[1].aborted || regs_units_abort;
     end else if (regs_units_abort) begin
-      page_q.aborted <= 1'b1;
+      page_q[0].aborted <= 1'b1;
+    end
+
+    if (close && close_slot) begin
+      page_q[1] <= page_new;
+    end else if (regs_units_abort) begin
+      page_q[1].aborted <= 1'b1;
     end
   end
 
-  assign hist_est_page_valid = page_valid_q;
-  assign hist_est_page       = page_q;
+  assign hist_est_page_valid = page_valid_q[0];
+  assign hist_est_page       = page_q[0];
 
   // ===========================================================================
   // Input ready
   // ===========================================================================
 
-  // A frame is taken while no page waits for the estimator, or while one
-  // waits and either the frame has at least LongCols columns or the
-  // estimator is idle, keeping its ready up until it takes that page. A page
-  // still in the accumulators then finds the page register free and moves
-  // before the frame's first count lands. A short frame behind a page for a
-  // busy estimator would see its record past the latency limit. In a take
-  // cycle the next offer is not known yet, so it counts as short. An aborted
-  // job has no counts and needs only a free entry.
-  logic             est_idle;
-  logic             long_offer;
-  logic [HeldW-1:0] waiting_d;
-  logic             frame_room_d;
+  // A frame is taken while the pages waiting for the estimator, in the
+  // accumulators or in the slots, leave a slot for its own page by the time
+  // its first count lands. A frame of at least LongCols columns may find both
+  // slots taken, as it outlasts the estimator's work on a page. A shorter
+  // frame is taken while no page waits, or while one waits for an idle
+  // estimator that keeps its ready up until it takes that page, because a
+  // short frame behind a busy estimator would see its record past the
+  // latency limit. The offer of a take cycle is the job just taken, so it
+  // never raises the ready, and the next offer counts as short. An aborted
+  // job has no counts and needs only a free ended entry.
+  logic              est_idle;
+  logic              long_offer;
+  logic [WaitW-1:0]  waiting_d;
+  logic              frame_room_d;
+  logic              offer_open;
 
-  assign est_idle     = est_hist_page_ready && !page_valid_q;
-  assign long_offer   = !frame_take && regs_hist_offer.job.cols >= TrkColW'(LongCols);
-  assign waiting_d    = ended_count_d + HeldW'(page_valid_d);
-  assign frame_room_d = waiting_d == '0 || waiting_d == HeldW'(1) && (long_offer || est_idle);
+  assign est_idle     = est_hist_page_ready && !page_valid_q[0];
+  assign long_offer   = regs_hist_offer.job.cols >= TrkColW'(LongCols);
+  assign waiting_d    = WaitW'(ended_count_d) + WaitW'(pages_d);
+  assign frame_room_d = waiting_d == '0 || waiting_d == WaitW'(1) && est_idle
+                     || waiting_d <= WaitW'(PageDepth) && long_offer;
+  assign offer_open   = regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort
+                     && !take;
   assign held_q       = ended_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tready_q <= 1'b0;
     end else begin
-      tready_q <= frame_state_d != FrameIdle
-               || regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort
-                  && frame_room_d;
+      tready_q <= frame_state_d != FrameIdle || offer_open && frame_room_d;
     end
   end
 

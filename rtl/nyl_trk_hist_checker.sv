@@ -32,12 +32,15 @@ module nyl_trk_hist_checker
     input logic           [           1:0] drained_count_q,
     input logic                            close,
     input nyl_trk_job_t                    close_job,
-    input logic           [           1:0] ended_count_q
+    input logic           [           1:0] ended_count_q,
+    input logic           [           1:0] page_valid_q
 );
 
-  // Jobs in the unit: the page register, the ended jobs in the accumulators
-  // and the frame being counted
+  // Jobs in the unit: the page slots, the ended jobs in the accumulators and
+  // the frame being counted. A frame is taken with at most two of the others,
+  // and an aborted job only joins two pages and one ended job.
   localparam int unsigned HeldJobs = 4;
+  localparam int unsigned PageDepth = 2;
   localparam int unsigned HeldW = $clog2(HeldJobs + 1);
   localparam int unsigned SlotW = $clog2(HeldJobs);
 
@@ -363,29 +366,38 @@ module nyl_trk_hist_checker
   else $error("job taken with no free ended entry");
 
   // A short frame finds no page ahead of it, or one with the estimator
-  // ready, and a long frame at most one, which bounds the record latency
+  // ready, and a long frame at most two
   a_take_backlog :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     frame_take
-      |-> regs_hist_offer.job.cols >= TrkColW'(LongCols) && held_count_q <= HeldW'(1)
+      |-> regs_hist_offer.job.cols >= TrkColW'(LongCols) && held_count_q <= HeldW'(PageDepth)
           || held_count_q == '0
           || held_count_q == HeldW'(1) && est_hist_page_ready)
   else $error("frame taken with more pages ahead of it than its record latency allows");
 
   // ===========================================================================
-  // Page register
+  // Page slots
   // ===========================================================================
 
-  // Every taken job is in the accumulators, in the page register or counted
+  logic [HeldW-1:0] page_count;
+
+  assign page_count = HeldW'(page_valid_q[0]) + HeldW'(page_valid_q[1]);
+
+  a_slots_packed :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    page_valid_q[0] == hist_est_page_valid && (!page_valid_q[1] || page_valid_q[0]))
+  else $error("page in slot 1 with slot 0 empty, or slot 0 not the offered page");
+
+  // Every taken job is in the accumulators, in a page slot or counted
   a_page_jobs :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    held_count_q == unmoved_count_q + HeldW'(hist_est_page_valid))
-  else $error("page lost or duplicated between the accumulators and the page register");
+    held_count_q == unmoved_count_q + page_count)
+  else $error("page lost or duplicated between the accumulators and the page slots");
 
   a_close_free :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    close |-> !hist_est_page_valid || page_take)
-  else $error("page register overwritten while its page waits");
+    close |-> page_count < HeldW'(PageDepth) || page_take)
+  else $error("page slot overwritten while its page waits");
 
   a_close_complete :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
@@ -440,12 +452,20 @@ module nyl_trk_hist_checker
   logic earlier_pages_taken;
 
   assign long_offer_open = offer_open && regs_hist_offer.job.cols >= TrkColW'(LongCols);
-  assign earlier_pages_taken = held_count_q == HeldW'(1) || held_count_q == HeldW'(2) && page_take;
+  assign earlier_pages_taken = held_count_q <= HeldW'(PageDepth)
+                            || held_count_q == HeldW'(PageDepth + 1) && page_take;
 
   a_long_frame_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     long_frame_end && long_offer_open && earlier_pages_taken |=> s_axis_tready)
-  else $error("TREADY low between long frames with every earlier page taken");
+  else $error("TREADY low between long frames with at most one earlier page waiting");
+
+  // Between frames TREADY rises only on a live offer that its cycle did not
+  // take, so a frame never starts behind a job just taken
+  a_ready_offer :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    s_axis_tready && !in_frame_q |-> $past(offer_open && !hist_regs_offer_take))
+  else $error("TREADY high between frames with no untaken job offered");
 
   // ===========================================================================
   // Cover
@@ -480,6 +500,18 @@ module nyl_trk_hist_checker
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     close && drained_count_q != '0 && !drain_done);
 
+  c_second_slot :
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    page_valid_q[1] && frame_idle && s_axis_tvalid && s_axis_tready);
+
+  c_long_take_two_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    frame_take && held_count_q == HeldW'(PageDepth));
+
+  c_one_beat_take :
+  cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    frame_take && s_axis_tlast && regs_hist_offer_valid);
+
   c_page_abort :
   cover property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     hist_est_page_valid && !est_hist_page_ready && regs_units_abort);
@@ -512,5 +544,6 @@ bind nyl_trk_hist nyl_trk_hist_checker u_hist_checker (
     .drained_count_q      (drained_count_q),
     .close                (close),
     .close_job            (ended_head.job),
-    .ended_count_q        (ended_count_q)
+    .ended_count_q        (ended_count_q),
+    .page_valid_q         (page_valid_q)
 );
