@@ -243,7 +243,7 @@ module nyl_trk_hist
 
   // A job's counts are complete DrainCycles after its end, when its last
   // count has landed, and stay in the accumulators until they move to the
-  // page register. The next job's first count is issued with its plane 0
+  // a page slot. The next job's first count is issued with its plane 0
   // beat, at least 2 cycles after the end, and lands after that move.
   ended_job_t [ DrainDepth-1:0] ended_q;
   ended_job_t                   ended_head;

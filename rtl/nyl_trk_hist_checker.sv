@@ -151,7 +151,7 @@ module nyl_trk_hist_checker
     end
   end
 
-  // Taken jobs whose counts have not yet moved to the page register, and
+  // Taken jobs whose counts have not yet moved to the page slots, and
   // the slot of the job being counted
   logic [HeldW-1:0] unmoved_count_q;
   logic [SlotW-1:0] unmoved_head_q;
@@ -446,7 +446,7 @@ module nyl_trk_hist_checker
     long_end && offer_open |=> s_axis_tready)
   else $error("TREADY low after the TLAST of a long frame");
 
-  // Between long frames only the estimator's take of the page before the
+  // Between long frames only the estimator's take of the page two before the
   // ending frame is needed, whatever it works on
   logic long_offer_open;
   logic earlier_pages_taken;
