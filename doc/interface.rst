@@ -360,7 +360,8 @@ Bit   Name                 Set when
 4     ``SUBMIT_FENCED``    A submit named a fenced tag
 5     ``CODE_LOCKED``      A code write was refused because of the slot state
 6     ``CODE_HEADER``      A valid bit was set on a header out of range, or a
-                           ``CT_DATA`` write named an entry of 800 or more
+                           ``CT_DATA`` write to a slot whose valid bit is clear
+                           named an entry of 800 or more
 7     ``BAD_ACCESS``       Unmapped offset, RO write or partial strobe
 8     ``UNKNOWN_FRAME``    An input frame matched no waiting job and was dropped
 9     ``ABORT_MISS``       An abort named no outstanding job
