@@ -408,7 +408,7 @@ frame is being counted or discarded. Between frames it is high while a job is
 offered and the engine can take a new page, and low while no job is offered or
 the offered job is aborted. A page waits for the estimator from the TLAST beat
 of its frame until the estimator takes it. The frame of a job of at least 16
-columns is taken while at most one page waits. The frame of a shorter job is
+columns is taken while at most two pages wait. The frame of a shorter job is
 taken while no page waits, or while one waits and the estimator is ready for
 it. The estimator's cycles per job are given in the Tracking Engine Algorithm
 Specification, so shorter frames can see ``s_axis_tready`` low for up to that
@@ -420,8 +420,8 @@ With frames of at least 16 columns sent back to back,
 cycle is lost between them, for any mix of plane counts. This holds from the
 first frame of such a run when no page waits as it is taken, and while each
 job waits at most 12 cycles for completion queue room and its context read.
-When the run follows shorter frames, one cycle can be lost before its first
-frame and up to 11 after each of its first three frames.
+**<Placeholder for the lead: the cycles that can be lost when the run
+follows shorter frames.>**
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.

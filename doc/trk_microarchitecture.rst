@@ -22,7 +22,7 @@ Unit              Owns                                            Talks to
                   registers, with ``nyl_trk_queue``               (reserve, record, abort),
                                                                   ``nyl_trk_ctx`` (context commands)
 ``nyl_trk_hist``  Frame matching, plane registers, per-level      ``s_axis``, ``nyl_trk_regs``,
-                  counts, page register                           ``nyl_trk_est`` (page)
+                  counts, two page slots                          ``nyl_trk_est`` (page)
 ``nyl_trk_est``   Page estimate, context update, completion       ``nyl_trk_hist``, ``nyl_trk_ctx``,
                   record                                          ``nyl_trk_regs``
 ``nyl_trk_ctx``   Context table (256 x 63 bits with parity),      ``nyl_trk_est``, ``nyl_trk_regs``,
@@ -110,7 +110,7 @@ Signal                          Width   Driver             Meaning
 ``est_hist_page_ready``         1       ``nyl_trk_est``    The estimator takes the page when valid
 ==============================  ======  =================  ==================================================
 
-``hist_est_page`` is the page register of ``nyl_trk_hist`` (section 4.2).
+``hist_est_page`` is page slot 0 of ``nyl_trk_hist`` (section 4.2).
 ``est_hist_page_ready`` must stay high until a page is taken, because
 ``nyl_trk_hist`` takes a short frame on it while a page waits (section 4.3).
 ``nyl_trk_hist`` sets the aborted flag of the waiting pages in the abort
@@ -212,20 +212,23 @@ and each popcount has one adder shared by the counts of its four cycles. A
 job's page is complete 2 cycles after the end of the job, when its last
 count has landed.
 
-4.2 Page register
------------------
+4.2 Page slots
+--------------
 
 A page waits for the estimator from the end of its job until the estimator
-takes it, first in the count registers and then in the page register. The
-page register holds the job fields, the flags and the counts of one page
-and drives ``hist_est_page``. A page moves there in the cycle its counts are
-complete if the register is free, and otherwise in the cycle the estimator
-takes the page before it. The move clears the count registers, and a page
-reaches the estimator 3 cycles after its TLAST beat at the earliest. Each of
-the two ended entries takes the job fields when the job is taken and its
-flags when the job ends, and the counting logic keeps only the job's plane
-and column counts. The abort cycle sets the aborted flag of both ended
-entries and of the page register.
+takes it, first in the count registers and then in one of two page slots.
+Each slot holds the job fields, the flags and the counts of one page. Slot 0
+drives ``hist_est_page``, and when the estimator takes its page, slot 1
+shifts into it. A page moves from the count registers in the cycle its
+counts are complete if a slot is free after the estimator's take in that
+cycle, and otherwise in the cycle the estimator takes the page in slot 0. It
+moves into the first free slot. The move clears the count registers,
+and a page reaches the estimator 3 cycles after its TLAST beat at the
+earliest. Each of the two ended entries takes the job fields when the job is
+taken and its flags when the job ends, and the counting logic keeps only the
+job's plane and column counts. The abort cycle sets the aborted flag of both
+ended entries and of both page slots, including a page that shifts in that
+cycle.
 
 The counts of a page cover every plane taken, including those of an
 incomplete last column. Such a page ends INPUT_ERROR or ABORTED, and its
@@ -237,9 +240,9 @@ completion record carries no counts.
 Between frames, ``s_axis_tready`` is set for an offered job that is not
 aborted as given in the table below, from the pages waiting after the cycle
 in which it is decided.
-The estimator is idle when its ready is high and the page register is empty.
-In a take cycle the next offered job is not known yet, so the rule of a
-short job applies.
+The estimator is idle when its ready is high and slot 0 is empty. The offer
+of a take cycle never raises the ready, because it is the job just taken, so
+the ready is low in the cycle after a one-beat frame.
 
 ==============  ===============================================================
 Pages waiting   Frame taken
@@ -247,11 +250,12 @@ Pages waiting   Frame taken
 0               Always
 1               When the offered job has at least 16 columns, or the estimator
                 is idle
-2               Never
+2               When the offered job has at least 16 columns
+3 or more       Never
 ==============  ===============================================================
 
-With one page waiting, that page is in the page register already or moves
-there when its counts are complete, at most 2 cycles after the decision,
+The pages waiting at the decision are in the page slots already or move
+there when their counts are complete, at most 2 cycles after the decision,
 while the new job's first count lands 3 cycles after it at the earliest.
 The estimator keeps its ready high until it takes a page, so an idle
 estimator takes the waiting page within 3 cycles. A job of fewer than 16
@@ -268,7 +272,8 @@ least 16 columns lasts at least 32, 48 and 64 beats, longer than the
 estimator's work on its own page. When frames k and k + 1 are sent back to
 back and both have at least 16 columns, ``s_axis_tready`` is high in the
 cycle after the TLAST beat of frame k exactly when the estimator has taken
-page k - 1 by then, because page k is then the only waiting page.
+page k - 2 by then, because pages k - 1 and k are then the only waiting
+pages.
 
 Let L(k) be the cycles from the TLAST beat of frame k to the take of its
 page, C(k) the estimator's cycles on that page and D(k) the frame's beats.
@@ -284,24 +289,18 @@ plane counts. With planes 1, 3, 1 and 1 at 16 columns, the three-plane page
 is taken 3 cycles after its TLAST beat and the page after it 14 cycles after
 its own. The ``throughput_mix`` test sends every pair and triple of plane
 counts at 16 columns and longer frames in every order, each run starting
-with no page waiting, and the ``nyl_trk_hist_checker`` assertion that
-``s_axis_tready`` follows such a TLAST beat whenever the estimator has taken
-every earlier page holds in every test.
+with no page waiting.
 
 Every cycle that the estimator waits for completion queue room or for its
 context read grant adds to C. With up to 12 such cycles per job, C(i) stays
 at or below D(i) (36 + 12 = 48 for two planes) and L(k) at or below 26, so
 no cycle is lost either.
 
-A run of such frames that starts with no page waiting loses no cycle. After
-shorter frames, the first frame of a run can be taken with one page waiting
-behind the estimator's current one, at most 85 cycles of work. A loss after
-frame k of the run then needs the estimator busy without a break from before
-the run to the TLAST beat of frame k. Each frame of the run lasts at least
-12 beats longer than the estimator's work on its page, so from k = 4 on the
-frames outlast that work by at least 64 + 2 x 12 = 88 beats, more than the 85
-cycles. Losses are therefore possible only after the first three frames, and
-each is at most 43 - 32 = 11 cycles.
+**<Placeholder for the lead: the argument and figures for a run of frames
+of at least 16 columns that follows shorter frames, with two page slots, and
+the result in the tests of the nyl_trk_hist_checker assertion that
+s_axis_tready follows the TLAST beat of such a frame whenever at most one
+earlier page waits.>**
 
 A frame of fewer than 16 columns waits after the TLAST beat before it until
 the estimator has taken that page or is idle. Short frames therefore go at
@@ -309,8 +308,7 @@ the estimator's pace and lose at most its cycles per job ahead at each
 boundary, and one cycle more. That cycle is lost when a frame of one column
 and one plane (2 beats) is taken in the cycle after the TLAST beat of a page
 that an idle estimator takes 3 cycles after that beat. Two pages then wait
-for one cycle, so the frame behind it waits one cycle longer, and a frame of
-at least 16 columns behind it loses that one cycle.
+for one cycle, so the frame behind it waits one cycle longer.
 
 4.5 Record latency
 ------------------
@@ -318,10 +316,14 @@ at least 16 columns behind it loses that one cycle.
 A record is pushed C cycles after its page is taken and can be read at
 ``CPL_HEAD0`` from the next cycle. With the estimator idle, the record of a
 three-plane page can be read 3 + 43 + 1 = 47 cycles after its TLAST beat.
-When a frame is taken, the input rules leave at most 85 cycles of the
-estimator's work ahead of its page for a job of at least 16 columns (the
-estimator's current page and one waiting page) and at most 45 cycles for a
-shorter job (the current page, or one waiting page for an idle estimator).
+When a frame is taken, the input rules leave at most 45 cycles of the
+estimator's work ahead of its page for a job of fewer than 16 columns (the
+current page, or one waiting page for an idle estimator).
+
+**<Placeholder for the lead: the work ahead of the page of a job of at least
+16 columns, which can be taken with two pages waiting besides the
+estimator's current one, and its worst latencies in the table below.>**
+
 With W the work ahead from the first beat, the record can be read at most
 max(3, W + 1 - D) + C + 1 cycles after the TLAST beat. A frame cut short
 ends INPUT_ERROR and takes the estimator 3 cycles. The worst cases,
@@ -334,8 +336,8 @@ ahead of every frame at its take are asserted in ``nyl_trk_hist_checker``.
 ===============================================  ======  ========================
 Frame                                            W       Latency at most (cycles)
 ===============================================  ======  ========================
-At least 16 columns, complete, two planes        85      75
-At least 16 columns, TLAST on its first beat     85      89
+At least 16 columns, complete, two planes        <lead>  <lead>
+At least 16 columns, TLAST on its first beat     <lead>  <lead>
 Fewer than 16 columns, one column, three planes  45      86
 ===============================================  ======  ========================
 

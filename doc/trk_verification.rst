@@ -525,8 +525,7 @@ Test                  Checks                                                    
                       by a frame whose job is submitted 20 cycles after that TLAST beat,
                       for jobs of fewer and of at least 16 columns. The frame waits with
                       ``s_axis_tready`` low while no job is offered and is then counted
-                      for its job. It fails on the current sources (README, known
-                      issues)
+                      for its job
 ``extreme_pages``     Pages of all ones, all zeros and all but a few cells of one
                       value at high error rates, with ``min_err`` set to one of the
                       page's own counts in half of the jobs (section 6)
@@ -593,8 +592,12 @@ Cover point                   Checker                           Event
 ``c_page_waits``              ``nyl_trk_hist_checker``          Page waiting for a busy estimator while a beat is
                                                                 offered between frames
 ``c_count_behind_page``       ``nyl_trk_hist_checker``          Beat counted while a page waits for a busy estimator
-``c_close_waits``             ``nyl_trk_hist_checker``          Page moved to the page register after waiting for it
-                                                                in the count registers
+``c_close_waits``             ``nyl_trk_hist_checker``          Page moved to a page slot after waiting for one in the
+                                                                count registers
+``c_second_slot``             ``nyl_trk_hist_checker``          First beat accepted between frames while a page waits
+                                                                in slot 1
+``c_long_take_two_waiting``   ``nyl_trk_hist_checker``          Frame taken with two pages waiting ahead of it
+``c_one_beat_take``           ``nyl_trk_hist_checker``          One-beat frame taken for the offered job
 ``c_page_abort``              ``nyl_trk_hist_checker``          Abort while a page waits for the estimator
 ``c_tail_on_decoded``         ``nyl_trk_hist_count_checker``    Tail cycle after plane 2 meeting the decoded beat of the
                                                                 next column

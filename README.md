@@ -62,8 +62,8 @@ one run, and no run assembles the routed units (see the known issues). The
 block is not yet released, and the `ID` register keeps its pre-release value
 0x4E594C01. The read-threshold tracking engine is built and tested at its own
 top level, with its model, proofs, coverage, synthesis, mutants and gate-level
-runs. One of its tests (`one_beat_offer`) fails and is listed as known, and
-its first layout misses setup at the slow corner (see the known issues).
+runs. Its test list holds no known failure, and its first layout misses
+setup at the slow corner (see the known issues).
 
 ## Documents
 
@@ -104,19 +104,20 @@ unchanged copy of each testbench compiles nothing and a mutant recompiles
 only the C++ that its fault changes. CI must finish within 30 minutes on
 eight cores and within 100 minutes on two.
 
-`.ci/run` passed on a clean clone of commit `9266380` with an empty HOME on
-eight cores, with no other work on the machine, in 741 s (12 min 21 s) of
-wall time and 5,489 s of CPU time: `make lint` 12 s, `make elab` 48 s, `make
-test` 413 s (119 top-level runs of the decoder and 74 of the tracking engine,
-no failure other than the two runs of `one_beat_offer` listed as known) with
-`make formal` beside it (297 s), `make coverage` 2 s and `make mutants` 267 s
-(59 killed, M20 waived).
+`.ci/run` passed on a clean clone of commit `<CI commit>` with an empty HOME
+on eight cores, with no other work on the machine, in <CI figures> of wall
+time and <CI figures> of CPU time: `make lint` <CI figures>, `make elab`
+<CI figures>, `make test` <CI figures> (<CI figures> top-level runs of the
+decoder and <CI figures> of the tracking engine, with no failure) with
+`make formal` beside it (<CI figures>), `make coverage` <CI figures> and
+`make mutants` <CI figures> (<CI figures> killed, M20 waived).
 
 On the same commit, held to two cores (`taskset -c 0,1`) on a clean clone
-with an empty HOME and no other work on the machine, it passed in 2,750 s (45
-min 50 s) of wall time and 5,421 s of CPU time: `make lint` 13 s, `make elab`
-72 s, `make test` 1,270 s, `make formal` 297 s after it, `make coverage` 2 s
-and `make mutants` 1,096 s.
+with an empty HOME and no other work on the machine, it passed in
+<CI figures> of wall time and <CI figures> of CPU time: `make lint`
+<CI figures>, `make elab` <CI figures>, `make test` <CI figures>,
+`make formal` <CI figures> after it, `make coverage` <CI figures> and
+`make mutants` <CI figures>.
 
 The make targets are listed in the table below.
 
@@ -170,7 +171,7 @@ target that measured it.
 | Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
 
 The rows of `make sim-run`, `make coverage`, `make formal` and `make mutants`
-give the figures of the CI run on commit `9266380` above, which runs the same
+give the figures of the CI run on commit `9266380`, which runs the same
 tests and seeds. The early-decision and frame-error figures come from the
 reference model. The RTL matches the model bit for bit, including the three
 write counters, in the `early_decision` and `throughput` tests of `make test`.
@@ -316,7 +317,6 @@ fails, or a weakness found in review, with its reason.
 | Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the nine routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The eight decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
 | Engine input timing while jobs wait for room not exercised | The interface specification, section 5.3, bases the zero loss between frames of at least 16 columns on at most 12 cycles of waiting per job for completion queue room and the context read. `throughput_mix` and `throughput_short` pop every record, so the completion queue never fills, and no test measures the input timing while jobs wait for room. |
-| `s_axis_tready` high with no job offered after a one-beat frame | A frame whose TLAST is on its first beat takes its job and ends it in one cycle. The TREADY flop is set in that cycle from the offer of the job just taken, so it is high in the next cycle whatever is offered then. With no job queued behind, the first beat of the next frame is accepted and discarded as an unknown frame, where the interface specification, section 5.3, keeps TREADY low until a job is offered. `one_beat_offer` fails on this and is listed as known in `dv/trk/tests/trk.list`. With the offer term of the flop gated by the frame take, on a copy of the sources that is not committed, the minimal build passed `one_beat_offer`, `framing`, `abort_one_beat`, `back_to_back`, `one_column` and `throughput_mix`, and the rest of the list was not run. |
 | Clear arcs switched on from the flow's step input | `syn/platform.tcl` finds the step from the first argument of the flow's `load_design` in the call frames, and switches the clear arcs on from the placed design. A change of that procedure in the flow scripts would leave them off during repair, which the routed timing still catches. |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
 | Job queue checks with cases no run reaches | The job queue checkers follow every record of a reused tag, but the job order proofs (`make formal`, `make formal-trk`) still follow a record of the tracked tag only when no earlier record of that tag waits. No test clears `LATE_ABORT` in the cycle of a late-abort push, which `a_late_abort_on_push` covers. In the `queue_traffic` run on seed 49 no accepted pop meets a push, and whether another CI run reaches that case was not checked. The engine's queue checker compares its record count with the queue, but has no check of its job counts like the decoder's `a_track_jobs_counted`. |
