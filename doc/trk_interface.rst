@@ -417,11 +417,11 @@ page handoff, because a page reaches the estimator 3 cycles after its TLAST
 beat at the earliest, and a frame of one column and one plane lasts 2 beats.
 With frames of at least 16 columns sent back to back,
 ``s_axis_tready`` is high in the cycle after the TLAST beat of one frame, so no
-cycle is lost between them, for any mix of plane counts. This holds from the
-first frame of such a run when no page waits as it is taken, and while each
-job waits at most 12 cycles for completion queue room and its context read.
-**<Placeholder for the lead: the cycles that can be lost when the run
-follows shorter frames.>**
+cycle is lost between them, for any mix of plane counts and after any
+shorter frames. When the run starts with no page waiting, this holds while
+each job waits at most 12 cycles for completion queue room and its context
+read. After shorter frames such waits can cost up to 13 cycles between two
+frames of the run.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.

@@ -268,39 +268,45 @@ taken without a frame has no counts and needs only a free ended entry.
 
 The estimator takes at most 12, 36 and 43 cycles per job for 1, 2 and 3
 planes (Tracking Engine Algorithm Specification, section 7). A frame of at
-least 16 columns lasts at least 32, 48 and 64 beats, longer than the
-estimator's work on its own page. When frames k and k + 1 are sent back to
-back and both have at least 16 columns, ``s_axis_tready`` is high in the
-cycle after the TLAST beat of frame k exactly when the estimator has taken
-page k - 2 by then, because pages k - 1 and k are then the only waiting
-pages.
+least 16 columns lasts at least 32, 48 and 64 beats, at least 12 beats longer
+than the estimator's work on its own page. When frames k and k + 1 are sent
+back to back and both have at least 16 columns, ``s_axis_tready`` is high in
+the cycle after the TLAST beat of frame k exactly when the estimator has taken
+page k - 2 by then, because pages k - 1 and k are then the only waiting pages.
 
-Let L(k) be the cycles from the TLAST beat of frame k to the take of its
-page, C(k) the estimator's cycles on that page and D(k) the frame's beats.
-The page is taken 3 cycles after its TLAST beat or when the estimator
-finishes page k - 1, so L(k) = max(3, L(k - 1) + C(k - 1) - D(k)). Unrolled
-back to the last page that found the estimator idle, L(k) is 3 plus a sum
-of terms C(i) - D(i + 1). Because C(i) < D(i) for every frame of at least 16
-columns, the sum is largest with its last term alone, and L(k) is at most
-3 + 43 - 32 = 14, for a one-plane frame of 16 columns after a three-plane
-frame. The next frame lasts at least 32 beats, so page k - 1 is always taken
-before the TLAST beat of frame k and no cycle is lost, for every mix of
-plane counts. With planes 1, 3, 1 and 1 at 16 columns, the three-plane page
-is taken 3 cycles after its TLAST beat and the page after it 14 cycles after
-its own. The ``throughput_mix`` test sends every pair and triple of plane
-counts at 16 columns and longer frames in every order, each run starting
-with no page waiting.
+Let W(k) be the estimator's work ahead of page k, in cycles, when frame k is
+taken: the rest of its current page and every page waiting before page k. Let
+C(k) be the estimator's cycles on page k and D(k) the beats of frame k. The
+estimator reaches page k no earlier than 3 cycles after its TLAST beat and no
+later than W(k) cycles after the take. In a run without lost cycles, frame
+k + 1 is taken D(k) cycles after frame k, so W(k + 1) = max(W(k) - D(k), 2) +
+C(k), which is at most max(W(k) - 12, C(k) + 2).
+
+Page k - 2 is taken by the TLAST beat of frame k when W(k - 2) is at most D(k
+- 2) + D(k - 1) + D(k) - 1, which is at least 95. A run that starts with no
+page waiting has W at most 43 at its first frame. A run that follows shorter
+frames has W at most 85, because the last shorter frame was taken with at most
+45 cycles of work ahead of it (section 4.5), and a one-column three-plane
+frame adds 43 cycles of work in 4 beats. W then falls by at least 12 with
+every complete frame of the run, so page k - 2 is always taken in time and no
+cycle is lost, for every mix of plane counts. A frame cut short on its first
+beat adds 3 cycles of work in 2 cycles, so a series of them raises W by one
+cycle per frame. W stays at or below 85 all the same, because at most two
+pages wait at a take and two three-plane pages never wait behind a current
+page of 43 cycles. The ``throughput_mix`` test sends every pair and triple of
+plane counts at 16 columns and longer frames in every order from an idle
+engine, and ``long_after_short`` and ``throughput_short`` send runs of them
+after one to five shorter frames. The ``nyl_trk_hist_checker`` assertion that
+``s_axis_tready`` follows such a TLAST beat whenever at most one earlier page
+waits holds in every test.
 
 Every cycle that the estimator waits for completion queue room or for its
-context read grant adds to C. With up to 12 such cycles per job, C(i) stays
-at or below D(i) (36 + 12 = 48 for two planes) and L(k) at or below 26, so
-no cycle is lost either.
-
-**<Placeholder for the lead: the argument and figures for a run of frames
-of at least 16 columns that follows shorter frames, with two page slots, and
-the result in the tests of the nyl_trk_hist_checker assertion that
-s_axis_tready follows the TLAST beat of such a frame whenever at most one
-earlier page waits.>**
+context read grant adds to C. With up to 12 such cycles per job, C(k) stays at
+or below D(k) (36 + 12 = 48 for two planes), so W does not grow. From no page
+waiting W stays at or below 55, and no cycle is lost either. After shorter
+frames W can reach 108, and up to 108 - 95 = 13 cycles can be lost between
+one-plane frames of 16 columns. This case is derived, not run, because no test
+lets the completion queue fill while it measures the input timing.
 
 A frame of fewer than 16 columns waits after the TLAST beat before it until
 the estimator has taken that page or is idle. Short frames therefore go at
@@ -308,7 +314,8 @@ the estimator's pace and lose at most its cycles per job ahead at each
 boundary, and one cycle more. That cycle is lost when a frame of one column
 and one plane (2 beats) is taken in the cycle after the TLAST beat of a page
 that an idle estimator takes 3 cycles after that beat. Two pages then wait
-for one cycle, so the frame behind it waits one cycle longer.
+for one cycle, so a short frame behind it waits one cycle longer. A frame of
+at least 16 columns is taken with those two pages waiting and loses nothing.
 
 4.5 Record latency
 ------------------
@@ -318,11 +325,8 @@ A record is pushed C cycles after its page is taken and can be read at
 three-plane page can be read 3 + 43 + 1 = 47 cycles after its TLAST beat.
 When a frame is taken, the input rules leave at most 45 cycles of the
 estimator's work ahead of its page for a job of fewer than 16 columns (the
-current page, or one waiting page for an idle estimator).
-
-**<Placeholder for the lead: the work ahead of the page of a job of at least
-16 columns, which can be taken with two pages waiting besides the
-estimator's current one, and its worst latencies in the table below.>**
+current page, or one waiting page for an idle estimator) and at most 85
+cycles for a job of at least 16 columns (section 4.4).
 
 With W the work ahead from the first beat, the record can be read at most
 max(3, W + 1 - D) + C + 1 cycles after the TLAST beat. A frame cut short
@@ -336,8 +340,8 @@ ahead of every frame at its take are asserted in ``nyl_trk_hist_checker``.
 ===============================================  ======  ========================
 Frame                                            W       Latency at most (cycles)
 ===============================================  ======  ========================
-At least 16 columns, complete, two planes        <lead>  <lead>
-At least 16 columns, TLAST on its first beat     <lead>  <lead>
+At least 16 columns, complete, two planes        85      75
+At least 16 columns, TLAST on its first beat     85      89
 Fewer than 16 columns, one column, three planes  45      86
 ===============================================  ======  ========================
 
