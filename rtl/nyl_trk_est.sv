@@ -12,6 +12,7 @@ module nyl_trk_est
     input  logic                           hist_est_page_valid,
     input  nyl_trk_page_t                  hist_est_page,
     output logic                           est_hist_page_ready,
+    output logic                           est_hist_page_release,
     input  logic                           regs_units_abort,
     input  logic                           regs_est_cpl_room,
     output logic                           est_regs_cpl_reserve,
@@ -73,6 +74,8 @@ module nyl_trk_est
     end
   end
 
+  // Only the job, the flags and the hard level's counts are read from the
+  // copy. The side reads the other counts from the held slot.
   always_ff @(posedge clk) begin
     if (take) begin
       page_q <= hist_est_page;
@@ -145,6 +148,7 @@ module nyl_trk_est
 
   logic                                  side_start;
   logic                                  side_done;
+  logic                                  side_issue_end;
   logic                                  side_done_q;
   nyl_trk_est_sums_t                     sums;
   logic                                  side_mul_valid;
@@ -176,7 +180,8 @@ module nyl_trk_est
       .rst_n             (rst_n),
       .est_side_start    (side_start),
       .est_side_page     (page_q),
-      .est_side_take_page(hist_est_page),
+      .est_side_slot_page(hist_est_page),
+      .side_est_issue_end(side_issue_end),
       .side_est_mul_valid(side_mul_valid),
       .side_est_mul_t    (side_mul_t),
       .side_est_mul_z    (side_mul_z),
@@ -501,16 +506,19 @@ module nyl_trk_est
   // Outputs
   // ===========================================================================
 
-  assign est_hist_page_ready  = ready_q;
-  assign est_regs_cpl_reserve = reserve_q;
-  assign est_regs_cpl_valid   = push_q;
-  assign est_regs_cpl         = cpl;
-  assign est_ctx_rd_valid     = rd_valid_q;
-  assign est_ctx_rd_ctx       = page_q.job.ctx;
-  assign est_ctx_wr_valid     = wr_valid_q;
-  assign est_ctx_wr_ctx       = page_q.job.ctx;
-  assign est_ctx_wr_word      = word;
-  assign est_ctx_hold         = hold_q;
-  assign est_ctx_hold_ctx     = page_q.job.ctx;
+  // The slot is released at the last side issue, or at the push of a page
+  // that ends before its issue does
+  assign est_hist_page_ready   = ready_q;
+  assign est_hist_page_release = side_issue_end | push_d;
+  assign est_regs_cpl_reserve  = reserve_q;
+  assign est_regs_cpl_valid    = push_q;
+  assign est_regs_cpl          = cpl;
+  assign est_ctx_rd_valid      = rd_valid_q;
+  assign est_ctx_rd_ctx        = page_q.job.ctx;
+  assign est_ctx_wr_valid      = wr_valid_q;
+  assign est_ctx_wr_ctx        = page_q.job.ctx;
+  assign est_ctx_wr_word       = word;
+  assign est_ctx_hold          = hold_q;
+  assign est_ctx_hold_ctx      = page_q.job.ctx;
 
 endmodule

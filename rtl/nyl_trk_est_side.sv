@@ -14,8 +14,9 @@ module nyl_trk_est_side
     // The page flags are handled by the estimator's control
     /* verilator lint_off UNUSEDSIGNAL */
     input  nyl_trk_page_t                    est_side_page,
-    input  nyl_trk_page_t                    est_side_take_page,
+    input  nyl_trk_page_t                    est_side_slot_page,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                             side_est_issue_end,
     output logic                             side_est_mul_valid,
     output nyl_trk_dac_t                     side_est_mul_t,
     output nyl_trk_z_t                       side_est_mul_z,
@@ -54,6 +55,10 @@ module nyl_trk_est_side
 
   assign issue_end = issue_kind_q & (issue_idx_q == issue_last);
 
+  // The level counts are read from the input unit's slot 0 until the last
+  // issue, so the estimator holds that slot until then
+  assign side_est_issue_end = issue_q & issue_end & ~est_side_start;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q      <= 1'b0;
@@ -81,10 +86,11 @@ module nyl_trk_est_side
   logic           [TrkLogW-1:0] log_n1_s0;
   logic           [TrkLogW-1:0] log_min_s0;
 
-  assign e_s0 = issue_kind_q ? est_side_page.e01[issue_level] : est_side_page.e10[issue_level];
+  assign e_s0 = issue_kind_q ? est_side_slot_page.e01[issue_level]
+                             : est_side_slot_page.e10[issue_level];
 
   // The take cycle issues no side, so the side's log unit takes n0 then
-  assign log_in_s0 = est_side_start ? est_side_take_page.n0 : e_s0;
+  assign log_in_s0 = est_side_start ? est_side_slot_page.n0 : e_s0;
 
   always_comb begin
     if (issue_level == TrkLevelW'(TrkHardLevel)) begin
@@ -102,12 +108,12 @@ module nyl_trk_est_side
   );
 
   nyl_trk_est_log u_log_n1 (
-      .count     (est_side_take_page.n1),
+      .count     (est_side_slot_page.n1),
       .log2_count(log_n1_s0)
   );
 
   nyl_trk_est_log u_log_min (
-      .count     (TrkCountW'(est_side_take_page.job.min_err)),
+      .count     (TrkCountW'(est_side_slot_page.job.min_err)),
       .log2_count(log_min_s0)
   );
 
@@ -144,8 +150,8 @@ module nyl_trk_est_side
       log_n0_q  <= log_s0;
       log_n1_q  <= log_n1_s0;
       log_min_q <= log_min_s0;
-      n0_zero_q <= (est_side_take_page.n0 == '0);
-      n1_zero_q <= (est_side_take_page.n1 == '0);
+      n0_zero_q <= (est_side_slot_page.n0 == '0);
+      n1_zero_q <= (est_side_slot_page.n1 == '0);
     end
   end
 

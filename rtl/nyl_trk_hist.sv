@@ -23,7 +23,8 @@ module nyl_trk_hist
     // page to nyl_trk_est
     output logic                          hist_est_page_valid,
     output nyl_trk_page_t                 hist_est_page,
-    input  logic                          est_hist_page_ready
+    input  logic                          est_hist_page_ready,
+    input  logic                          est_hist_page_release
 );
 
   // Cycles from the end of a job to the last add of its counts: the tail
@@ -304,23 +305,29 @@ module nyl_trk_hist
   // ===========================================================================
 
   // The oldest ended job moves to a page slot with the accumulator sums once
-  // its counts are complete and a slot is free after this cycle's take. The
-  // move clears the accumulators. Slot 0 is offered to the estimator, and a
-  // take shifts slot 1 into it.
+  // its counts are complete and a slot is free after this cycle. The move
+  // clears the accumulators. Slot 0 is offered to the estimator, which then
+  // holds it while it reads the level counts, and its release shifts slot 1
+  // into it.
   logic          [PageDepth-1:0] page_valid_q;
   logic          [PageDepth-1:0] page_valid_d;
-  logic          [  PagesW-1:0] pages_kept;
-  logic          [  PagesW-1:0] pages_d;
+  logic                          page_held_q;
+  logic                          page_held_d;
+  logic          [   PagesW-1:0] pages_kept;
+  logic          [   PagesW-1:0] pages_d;
   logic                          page_take;
+  logic                          page_free;
   logic                          close_slot;
   nyl_trk_page_t [PageDepth-1:0] page_q;
   nyl_trk_page_t                 page_new;
 
-  assign page_take  = page_valid_q[0] && est_hist_page_ready;
-  assign pages_kept = PagesW'(page_valid_q[0]) + PagesW'(page_valid_q[1]) - PagesW'(page_take);
-  assign close      = counts_done && pages_kept < PagesW'(PageDepth);
-  assign close_slot = pages_kept != '0;
-  assign pages_d    = pages_kept + PagesW'(close);
+  assign page_take   = page_valid_q[0] && !page_held_q && est_hist_page_ready;
+  assign page_free   = page_held_q && est_hist_page_release;
+  assign page_held_d = page_take || page_held_q && !est_hist_page_release;
+  assign pages_kept  = PagesW'(page_valid_q[0]) + PagesW'(page_valid_q[1]) - PagesW'(page_free);
+  assign close       = counts_done && pages_kept < PagesW'(PageDepth);
+  assign close_slot  = pages_kept != '0;
+  assign pages_d     = pages_kept + PagesW'(close);
 
   always_comb begin
     for (int unsigned slot = 0; slot < PageDepth; slot++) begin
@@ -331,8 +338,10 @@ module nyl_trk_hist
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_valid_q <= '0;
+      page_held_q  <= 1'b0;
     end else begin
       page_valid_q <= page_valid_d;
+      page_held_q  <= page_held_d;
     end
   end
 
@@ -350,7 +359,7 @@ module nyl_trk_hist
   always_ff @(posedge clk) begin
     if (close && !close_slot) begin
       page_q[0] <= page_new;
-    end else if (page_take) begin
+    end else if (page_free) begin
       page_q[0]         <= page_q[1];
       page_q[0].aborted <= page_q[1].aborted || regs_units_abort;
     end else if (regs_units_abort) begin
@@ -364,18 +373,18 @@ module nyl_trk_hist
     end
   end
 
-  assign hist_est_page_valid = page_valid_q[0];
+  assign hist_est_page_valid = page_valid_q[0] && !page_held_q;
   assign hist_est_page       = page_q[0];
 
   // ===========================================================================
   // Input ready
   // ===========================================================================
 
-  // A frame is taken while the pages waiting for the estimator, in the
-  // accumulators or in the slots, leave a slot for its own page by the time
-  // its first count lands. A frame of at least LongCols columns may find both
-  // slots taken, as it outlasts the estimator's work on a page. A shorter
-  // frame is taken while no page waits, or while one waits for an idle
+  // A frame is taken while the pages in the unit, in the accumulators or in
+  // the slots, leave a slot for its own page by the time its first count
+  // lands. A frame of at least LongCols columns may find both slots taken,
+  // as it outlasts the estimator's work on a page. A shorter frame is taken
+  // while no page waits for the estimator, or while one waits for an idle
   // estimator that keeps its ready up until it takes that page, because a
   // short frame behind a busy estimator would see its record past the
   // latency limit. The offer of a take cycle is the job just taken, so it
@@ -383,15 +392,17 @@ module nyl_trk_hist
   // job has no counts and needs only a free ended entry.
   logic              est_idle;
   logic              long_offer;
+  logic [WaitW-1:0]  occupied_d;
   logic [WaitW-1:0]  waiting_d;
   logic              frame_room_d;
   logic              offer_open;
 
   assign est_idle     = est_hist_page_ready && !page_valid_q[0];
   assign long_offer   = regs_hist_offer.job.cols >= TrkColW'(LongCols);
-  assign waiting_d    = WaitW'(ended_count_d) + WaitW'(pages_d);
+  assign occupied_d   = WaitW'(ended_count_d) + WaitW'(pages_d);
+  assign waiting_d    = occupied_d - WaitW'(page_held_d);
   assign frame_room_d = waiting_d == '0 || waiting_d == WaitW'(1) && est_idle
-                     || waiting_d <= WaitW'(PageDepth) && long_offer;
+                     || occupied_d <= WaitW'(PageDepth) && long_offer;
   assign offer_open   = regs_hist_offer_valid && !regs_hist_offer.aborted && !regs_units_abort
                      && !take;
   assign held_q       = ended_count_q;

@@ -21,6 +21,7 @@ module nyl_trk_hist_checker
     input logic                            hist_est_page_valid,
     input nyl_trk_page_t                   hist_est_page,
     input logic                            est_hist_page_ready,
+    input logic                            est_hist_page_release,
     // internal
     input logic                            tready_q,
     input logic                            frame_idle,
@@ -33,7 +34,8 @@ module nyl_trk_hist_checker
     input logic                            close,
     input nyl_trk_job_t                    close_job,
     input logic           [           1:0] ended_count_q,
-    input logic           [           1:0] page_valid_q
+    input logic           [           1:0] page_valid_q,
+    input logic                            page_held_q
 );
 
   // Jobs in the unit: the page slots, the ended jobs in the accumulators and
@@ -366,11 +368,11 @@ module nyl_trk_hist_checker
   else $error("job taken with no free ended entry");
 
   // A short frame finds no page ahead of it, or one with the estimator
-  // ready, and a long frame at most two
+  // ready, and a long frame at most two in the unit, held page included
   a_take_backlog :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
     frame_take
-      |-> regs_hist_offer.job.cols >= TrkColW'(LongCols) && held_count_q <= HeldW'(PageDepth)
+      |-> regs_hist_offer.job.cols >= TrkColW'(LongCols) && occupied <= HeldW'(PageDepth)
           || held_count_q == '0
           || held_count_q == HeldW'(1) && est_hist_page_ready)
   else $error("frame taken with more pages ahead of it than its record latency allows");
@@ -380,24 +382,43 @@ module nyl_trk_hist_checker
   // ===========================================================================
 
   logic [HeldW-1:0] page_count;
+  logic [HeldW-1:0] occupied;
+  logic             page_free;
 
   assign page_count = HeldW'(page_valid_q[0]) + HeldW'(page_valid_q[1]);
+  assign occupied   = held_count_q + HeldW'(page_held_q);
+  assign page_free  = page_held_q && est_hist_page_release;
 
   a_slots_packed :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    page_valid_q[0] == hist_est_page_valid && (!page_valid_q[1] || page_valid_q[0]))
-  else $error("page in slot 1 with slot 0 empty, or slot 0 not the offered page");
+    (page_valid_q[0] && !page_held_q) == hist_est_page_valid
+      && (!page_valid_q[1] || page_valid_q[0]) && (!page_held_q || page_valid_q[0]))
+  else $error("page in slot 1 with slot 0 empty, or slot 0 not the offered or held page");
 
-  // Every taken job is in the accumulators, in a page slot or counted
+  // Every taken job is in the accumulators, in a page slot or counted, and
+  // the held page has left them
   a_page_jobs :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    held_count_q == unmoved_count_q + page_count)
+    held_count_q + HeldW'(page_held_q) == unmoved_count_q + page_count)
   else $error("page lost or duplicated between the accumulators and the page slots");
 
   a_close_free :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
-    close |-> page_count < HeldW'(PageDepth) || page_take)
-  else $error("page slot overwritten while its page waits");
+    close |-> page_count < HeldW'(PageDepth) || page_free)
+  else $error("page slot overwritten while its page waits or is held");
+
+  // The estimator reads the level counts of the held page until it releases
+  // it
+  a_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    page_held_q && !est_hist_page_release
+      |=> page_held_q && page_fields == $past(page_fields))
+  else $error("held page changed before its release");
+
+  a_held_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
+    page_take |=> page_held_q)
+  else $error("page taken but not held");
 
   a_close_complete :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
@@ -446,14 +467,14 @@ module nyl_trk_hist_checker
     long_end && offer_open |=> s_axis_tready)
   else $error("TREADY low after the TLAST of a long frame");
 
-  // Between long frames only the estimator's take of the page two before the
-  // ending frame is needed, whatever it works on
+  // Between long frames only the release of the page two before the ending
+  // frame is needed, whatever the estimator works on
   logic long_offer_open;
   logic earlier_pages_taken;
 
   assign long_offer_open = offer_open && regs_hist_offer.job.cols >= TrkColW'(LongCols);
-  assign earlier_pages_taken = held_count_q <= HeldW'(PageDepth)
-                            || held_count_q == HeldW'(PageDepth + 1) && page_take;
+  assign earlier_pages_taken = occupied <= HeldW'(PageDepth)
+                            || occupied == HeldW'(PageDepth + 1) && page_free;
 
   a_long_frame_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)
@@ -534,6 +555,7 @@ bind nyl_trk_hist nyl_trk_hist_checker u_hist_checker (
     .hist_est_page_valid  (hist_est_page_valid),
     .hist_est_page        (hist_est_page),
     .est_hist_page_ready  (est_hist_page_ready),
+    .est_hist_page_release(est_hist_page_release),
     .tready_q             (tready_q),
     .frame_idle           (frame_idle),
     .count_beat_valid     (count_beat_valid),
@@ -545,5 +567,6 @@ bind nyl_trk_hist nyl_trk_hist_checker u_hist_checker (
     .close                (close),
     .close_job            (ended_head.job),
     .ended_count_q        (ended_count_q),
-    .page_valid_q         (page_valid_q)
+    .page_valid_q         (page_valid_q),
+    .page_held_q          (page_held_q)
 );

@@ -62,6 +62,7 @@ module nyl_trk_top
   logic                           hist_est_page_valid;
   nyl_trk_page_t                  hist_est_page;
   logic                           est_hist_page_ready;
+  logic                           est_hist_page_release;
 
   // completion
   logic                           regs_est_cpl_room;
@@ -137,7 +138,8 @@ module nyl_trk_top
       .regs_units_abort     (regs_units_abort),
       .hist_est_page_valid  (hist_est_page_valid),
       .hist_est_page        (hist_est_page),
-      .est_hist_page_ready  (est_hist_page_ready)
+      .est_hist_page_ready  (est_hist_page_ready),
+      .est_hist_page_release(est_hist_page_release)
   );
 
   // ===========================================================================
@@ -150,6 +152,7 @@ module nyl_trk_top
       .hist_est_page_valid (hist_est_page_valid),
       .hist_est_page       (hist_est_page),
       .est_hist_page_ready (est_hist_page_ready),
+      .est_hist_page_release(est_hist_page_release),
       .regs_units_abort    (regs_units_abort),
       .regs_est_cpl_room   (regs_est_cpl_room),
       .est_regs_cpl_reserve(est_regs_cpl_reserve),

@@ -36,6 +36,7 @@ module nyl_trk_est_tb;
   logic               hist_est_page_valid;
   nyl_trk_page_t      hist_est_page;
   logic               est_hist_page_ready;
+  logic               est_hist_page_release;
   logic               regs_units_abort;
   logic               regs_est_cpl_room;
   logic               est_regs_cpl_reserve;
@@ -58,6 +59,7 @@ module nyl_trk_est_tb;
       .hist_est_page_valid (hist_est_page_valid),
       .hist_est_page       (hist_est_page),
       .est_hist_page_ready (est_hist_page_ready),
+      .est_hist_page_release(est_hist_page_release),
       .regs_units_abort    (regs_units_abort),
       .regs_est_cpl_room   (regs_est_cpl_room),
       .est_regs_cpl_reserve(est_regs_cpl_reserve),
@@ -145,19 +147,26 @@ module nyl_trk_est_tb;
   // Page source
   // ===========================================================================
 
+  // A taken page stays on hist_est_page, held, until the estimator releases
+  // it, as the input unit's slot 0 does
   nyl_trk_page_t pages[$];
   logic          gap_q;
+  logic          held_q;
 
-  assign hist_est_page_valid = rst_n && pages.size() > 0 && !gap_q;
+  assign hist_est_page_valid = rst_n && pages.size() > 0 && !gap_q && !held_q;
   assign hist_est_page       = (pages.size() > 0) ? pages[0] : '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gap_q <= 1'b0;
+      gap_q  <= 1'b0;
+      held_q <= 1'b0;
     end else begin
-      if (hist_est_page_valid && est_hist_page_ready) begin
+      if (held_q && est_hist_page_release) begin
         void'(pages.pop_front());
-        gap_q <= ($urandom_range(99) < gap_percent);
+        held_q <= 1'b0;
+        gap_q  <= ($urandom_range(99) < gap_percent);
+      end else if (hist_est_page_valid && est_hist_page_ready) begin
+        held_q <= 1'b1;
       end else if (gap_q) begin
         gap_q <= ($urandom_range(99) < gap_percent);
       end
