@@ -408,7 +408,7 @@ frame is being counted or discarded. Between frames it is high while a job is
 offered and the engine can take a new page, and low while no job is offered or
 the offered job is aborted. A page waits for the estimator from the TLAST beat
 of its frame until the estimator takes it. The frame of a job of at least 16
-columns is taken while at most one page waits. The frame of a shorter job is
+columns is taken while at most two pages wait. The frame of a shorter job is
 taken while no page waits, or while one waits and the estimator is ready for
 it. The estimator's cycles per job are given in the Tracking Engine Algorithm
 Specification, so shorter frames can see ``s_axis_tready`` low for up to that
@@ -417,11 +417,11 @@ page handoff, because a page reaches the estimator 3 cycles after its TLAST
 beat at the earliest, and a frame of one column and one plane lasts 2 beats.
 With frames of at least 16 columns sent back to back,
 ``s_axis_tready`` is high in the cycle after the TLAST beat of one frame, so no
-cycle is lost between them, for any mix of plane counts. This holds from the
-first frame of such a run when no page waits as it is taken, and while each
-job waits at most 12 cycles for completion queue room and its context read.
-When the run follows shorter frames, one cycle can be lost before its first
-frame and up to 11 after each of its first three frames.
+cycle is lost between them, for any mix of plane counts and after any
+shorter frames. When the run starts with no page waiting, this holds while
+each job waits at most 12 cycles for completion queue room and its context
+read. After shorter frames such waits can cost up to 13 cycles between two
+frames of the run.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.
