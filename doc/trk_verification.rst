@@ -521,11 +521,19 @@ Test                  Checks                                                    
                       outer levels at -128 and +127, pages drifted by 2 or 24 steps
 ``abort_one_beat``    One-beat frame of the offered job whose beat arrives in the abort
                       cycle, followed by a job whose frame must be matched
-``one_beat_offer``    One-beat frame of the only outstanding job, followed with no gap
-                      by a frame whose job is submitted 20 cycles after that TLAST beat,
-                      for jobs of fewer and of at least 16 columns. The frame waits with
-                      ``s_axis_tready`` low while no job is offered and is then counted
-                      for its job
+``one_beat_offer``    One-beat frame of the only outstanding job, sent after its submit,
+                      waiting for its submit, or taken in the abort cycle so that its
+                      job ends ``ABORTED``. In a fourth case the beat waits behind the
+                      pages of two short jobs when the abort comes, so its job is taken
+                      without a frame and the beat is discarded with ``UNKNOWN_FRAME``.
+                      The next frame follows with no gap, and its job is submitted 40 to
+                      60 cycles later. ``s_axis_tready`` is low in every cycle after the
+                      beat (after the abort in the fourth case) up to the submit's
+                      access cycle, and the waiting frame is then taken within two
+                      cycles, at one beat a cycle, and counted for its job. Each case
+                      has jobs of fewer and of at least 16 columns on both sides, except
+                      the waiting beat of the fourth case, and the cases together have
+                      every pair of plane counts
 ``extreme_pages``     Pages of all ones, all zeros and all but a few cells of one
                       value at high error rates, with ``min_err`` set to one of the
                       page's own counts in half of the jobs (section 6)
