@@ -388,7 +388,8 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``no_context``, ``lookup_updates``,
                                                      ``one_column``, ``throughput``,
                                                      ``throughput_mix``,
-                                                     ``throughput_short``, ``latency``,
+                                                     ``throughput_short``,
+                                                     ``long_after_short``, ``latency``,
                                                      ``gain_sweep``
 Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
                                                      ``abort_traffic``
@@ -458,20 +459,30 @@ Test                  Checks                                                    
                       cycle is lost at any boundary (each loss is reported with its
                       two frames), and every record is pushed within 100 cycles of
                       TLAST
-``throughput_short``  Runs of 1 to 15 columns with every plane count, each followed
-                      back to back by a run of 4 to 8 frames of 16 to 40 columns with
-                      mixed plane counts, behind four long frames from an idle engine.
-                      Each pair of plane counts is sent in one-column frames ahead of
-                      three one-plane frames of 16 columns, and 60 random pairs of runs
-                      follow in a second stream. Jobs are submitted ahead and records
-                      popped, so the completion queue never fills. At most one cycle
-                      is lost before the first long frame of a run, at most 11 after
-                      each of its first three, and none after later ones or in the
-                      run from idle. A short frame waits at most the estimator's
-                      cycles per job (12, 36 or 43) of the job ahead of the page
-                      before it, or of the two jobs ahead when that page is of a long
-                      frame, and one cycle more. Every frame is taken at one beat a
-                      cycle and every record is pushed within 100 cycles of TLAST
+``throughput_short``  Runs of 1 to 15 columns with every plane count, each followed back
+                      to back by a run of 4 to 8 frames of 16 to 40 columns with mixed
+                      plane counts, behind four long frames from an idle engine. Each
+                      pair of plane counts is sent in one-column frames ahead of three
+                      one-plane frames of 16 columns, and 60 random pairs of runs follow
+                      in a second stream. Jobs are submitted ahead and records popped,
+                      so the completion queue never fills. No cycle is lost before the
+                      first long frame of a run or between its frames. A short frame
+                      waits at most the estimator's cycles per job (12, 36 or 43) of the
+                      job ahead of the page before it, or of the two jobs ahead when
+                      that page is of a long frame, and one cycle more. Every frame is
+                      taken at one beat a cycle and every record is pushed within 100
+                      cycles of TLAST
+``long_after_short``  Two three-plane frames of 1 column and six one-plane frames of 16
+                      columns on one context, all eight jobs submitted before the
+                      frames. Then one to three frames of 1 to 4 columns of each plane
+                      count, and of mixed ones, ahead of 6 to 9 frames of 16 to 40
+                      columns with mixed plane counts, and three-plane frames of 1 to 4
+                      columns ahead of six one-plane frames of 16 columns and then mixed
+                      ones, each from an idle engine with its first eight jobs submitted
+                      before the frames, then 24 such pairs of runs in one stream. Every
+                      frame is taken at one beat a cycle, at most two cycles are lost
+                      between consecutive frames of 16 columns or more, and every record
+                      matches the model and is pushed within 100 cycles of TLAST
 ``latency``           Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, with a
                       read set up exactly 100 cycles after TLAST when the record is
                       late, lookups in every cycle

@@ -395,8 +395,9 @@ endtask
 
 localparam int LongFrameCols    = 16;
 localparam int LongFrameMaxCols = 40;
-localparam int ShortRunLoss     = 11;
 localparam int HandoffLoss      = 1;
+localparam int RunStartLoss     = 0;
+localparam int ShortRunLoss     = 0;
 localparam int ShortRunFrames   = 3;
 localparam int ShortLeadFrames  = 4;
 
@@ -415,15 +416,12 @@ localparam string ShortGapNames[4] = '{
 };
 
 // A short frame is taken once the page ahead of it is the last one left for
-// the estimator, so it waits for the jobs still ahead of that page. A short
-// frame is itself taken with at most the page before it in the estimator,
-// and a long frame with at most one page waiting and one in the estimator,
-// so one job is ahead after a short frame and two after a long one, each at
-// most the estimator's cycles for its plane count. A page reaches an idle
-// estimator 3 cycles after its TLAST beat, and a two-beat frame taken in
-// that time leaves two pages waiting for one cycle, so both a short frame
-// and the first long frame of a run can wait one cycle more. A run from an
-// idle engine loses nothing at all.
+// the estimator, so it waits for the jobs still ahead of that page: one after
+// a short frame and two after a long one, each at most the estimator's cycles
+// for its plane count. A page reaches an idle estimator 3 cycles after its
+// TLAST beat, so a short frame can wait one cycle more. A long frame is taken
+// while up to two pages wait, so a run of them loses no cycle, whatever
+// frames come before it.
 function automatic int short_gap_limit(nyl_trk_mix_stream stream, int index,
                                        output short_gap_e kind);
   int limit;
@@ -443,7 +441,7 @@ function automatic int short_gap_limit(nyl_trk_mix_stream stream, int index,
   while (index - 1 - run >= 0 && stream.items[index-1-run].job.cols >= LongFrameCols) run++;
   if (run == 0) begin
     kind = GapRunStart;
-    return HandoffLoss;
+    return RunStartLoss;
   end
   if (run <= ShortRunFrames && index - 1 - run >= 0) begin
     kind = GapRunEarly;
@@ -597,6 +595,182 @@ task automatic test_throughput_short(nyl_trk_env env);
                  records.worst_push, MaxRecordLatency));
   if (records.worst_push > MaxRecordLatency)
     fail($sformatf("record pushed %0d cycles after TLAST, limit %0d", records.worst_push,
+                   MaxRecordLatency));
+`endif
+endtask
+
+// =============================================================================
+// Long frames right after short frames
+// =============================================================================
+
+localparam int ShortFrameMaxCols = 4;
+localparam int LongRunMinFrames  = 6;
+localparam int LongRunMaxFrames  = 9;
+
+// The source holds the frames until the first eight jobs, or all of a
+// shorter stream, are submitted, so that the stream starts from an idle
+// engine with every job of the first frames offered
+task automatic long_send(nyl_trk_env env, string label, int planes[$], int cols[$],
+                         int ctxs[$], nyl_trk_mix_stream stream);
+  int ahead;
+  ahead = (planes.size() < TrkJobDepth) ? planes.size() : TrkJobDepth;
+  env.source.hold = 1'b1;
+  fork
+    begin
+      while (stream.items.size() < ahead) @(posedge env.ctrl.clk);
+      env.source.hold = 1'b0;
+    end
+  join_none
+  mix_send(env, label, planes, cols, ctxs, stream);
+  env.source.hold = 1'b0;
+endtask
+
+// Idle cycles between consecutive frames of 16 columns or more
+task automatic long_judge(string label, nyl_trk_mix_stream stream, nyl_trk_mix_result result);
+  for (int index = 1; index < stream.frames.size(); index++) begin
+    int lost;
+    string text;
+    if (stream.items[index-1].job.cols < LongFrameCols ||
+        stream.items[index].job.cols < LongFrameCols)
+      continue;
+    lost = mix_lost(label, stream, index, result);
+    if (lost < 0) continue;
+    result.boundaries++;
+    if (lost == 0) continue;
+    text = mix_boundary_text(label, stream, index, lost);
+    result.lost_boundaries++;
+    if (lost > result.worst_lost) begin
+      result.worst_lost = lost;
+      result.worst_text = text;
+    end
+    if (lost > MaxBoundaryLoss)
+      fail($sformatf("%s, above the limit of %0d%s", text, MaxBoundaryLoss,
+                     short_push_text(stream, index)));
+  end
+  mix_push(stream, result);
+endtask
+
+task automatic long_run(nyl_trk_env env, string label, int planes[$], int cols[$], int ctxs[$],
+                        nyl_trk_mix_result result);
+  nyl_trk_mix_stream stream;
+  stream = new();
+  long_send(env, label, planes, cols, ctxs, stream);
+  long_judge(label, stream, result);
+endtask
+
+// Short frames of the given plane count, or of random ones for 0, then a
+// run of long frames of mixed plane counts
+function automatic void long_append(int shorts, int short_planes, ref int planes[$],
+                                    ref int cols[$], ref int ctxs[$]);
+  int longs;
+  for (int place = 0; place < shorts; place++) begin
+    planes.push_back((short_planes == 0) ? $urandom_range(1, TrkMaxPlanes) : short_planes);
+    cols.push_back($urandom_range(1, ShortFrameMaxCols));
+    ctxs.push_back($urandom_range(0, 3));
+  end
+  longs = $urandom_range(LongRunMinFrames, LongRunMaxFrames);
+  for (int place = 0; place < longs; place++) begin
+    planes.push_back($urandom_range(1, TrkMaxPlanes));
+    cols.push_back(($urandom_range(1) == 0) ? LongFrameCols :
+                                              $urandom_range(LongFrameCols + 1, LongFrameMaxCols));
+    ctxs.push_back($urandom_range(0, 3));
+  end
+endfunction
+
+// Frames of 16 columns or more sent back to back right after one to three
+// frames of 1 to 4 columns lose at most two cycles at each boundary
+task automatic test_long_after_short(nyl_trk_env env);
+  nyl_trk_mix_result results[4];
+  int planes[$];
+  int cols[$];
+  int ctxs[$];
+  int worst;
+  int worst_push;
+
+  init_contexts(env, 0, 3);
+  lookups_on(30, 0, 3);
+  env.source.gap_percent = 0;
+  env.apb.idle_max = 0;
+  results[0] = new("two three-plane frames of 1 column, six one-plane frames of 16 columns");
+  results[1] = new("short frames of each count and plane count from idle");
+  results[2] = new("three-plane short frames, one-plane frames of 16 columns from idle");
+  results[3] = new("random runs in one stream");
+
+  // Eight jobs on context 1, all submitted before the frames
+  planes = {3, 3, 1, 1, 1, 1, 1, 1};
+  cols = {1, 1, 16, 16, 16, 16, 16, 16};
+  ctxs = {1, 1, 1, 1, 1, 1, 1, 1};
+  long_run(env, "3 3 1 1 1 1 1 1", planes, cols, ctxs, results[0]);
+
+  // One to three short frames of every plane count
+  for (int shorts = 1; shorts <= 3; shorts++) begin
+    for (int short_planes = 0; short_planes <= TrkMaxPlanes; short_planes++) begin
+      string label;
+      planes.delete();
+      cols.delete();
+      ctxs.delete();
+      long_append(shorts, short_planes, planes, cols, ctxs);
+      label = $sformatf("%0d short of %s planes", shorts,
+                        (short_planes == 0) ? "mixed" : $sformatf("%0d", short_planes));
+      long_run(env, label, planes, cols, ctxs, results[1]);
+    end
+  end
+
+  // One-plane frames of 16 columns right after three-plane frames of 1 to 4
+  // columns, then mixed long frames
+  for (int shorts = 1; shorts <= 3; shorts++) begin
+    for (int short_cols = 1; short_cols <= ShortFrameMaxCols; short_cols++) begin
+      planes.delete();
+      cols.delete();
+      ctxs.delete();
+      for (int place = 0; place < shorts; place++) begin
+        planes.push_back(3);
+        cols.push_back(short_cols);
+        ctxs.push_back($urandom_range(0, 3));
+      end
+      for (int place = 0; place < LongRunMinFrames; place++) begin
+        planes.push_back(1);
+        cols.push_back(LongFrameCols);
+        ctxs.push_back($urandom_range(0, 3));
+      end
+      long_append(0, 0, planes, cols, ctxs);
+      long_run(env, $sformatf("%0d three-plane of %0d columns", shorts, short_cols), planes,
+               cols, ctxs, results[2]);
+    end
+  end
+
+  // Short runs behind long runs, with the estimator busy as they start
+  planes.delete();
+  cols.delete();
+  ctxs.delete();
+  for (int run = 0; run < env.count(24); run++)
+    long_append($urandom_range(1, 3), $urandom_range(0, TrkMaxPlanes), planes, cols, ctxs);
+  long_run(env, "random", planes, cols, ctxs, results[3]);
+
+  // Summary
+  env.apb.idle_max = 2;
+  worst = 0;
+  worst_push = 0;
+  foreach (results[group]) begin
+    note($sformatf("%s: %0d boundaries between long frames, %0d with cycles lost, worst %0d, submits at least %0d cycles ahead, records pushed at most %0d cycles after TLAST",
+                   results[group].name, results[group].boundaries,
+                   results[group].lost_boundaries, results[group].worst_lost,
+                   results[group].min_lead, results[group].worst_push));
+    if (results[group].worst_text.len() != 0) note({"  worst: ", results[group].worst_text});
+    if (results[group].boundaries == 0)
+      fail($sformatf("%s: no boundary between long frames was judged", results[group].name));
+    if (results[group].worst_lost > worst) worst = results[group].worst_lost;
+    if (results[group].worst_push > worst_push) worst_push = results[group].worst_push;
+  end
+  $display("METRIC long_after_short_lost_max %0d", worst);
+  note($sformatf("at most %0d cycles lost between back-to-back frames of 16 columns or more after short frames, limit %0d",
+                 worst, MaxBoundaryLoss));
+`ifndef NYL_NETLIST
+  $display("METRIC long_after_short_record_push_max %0d", worst_push);
+  note($sformatf("records pushed at most %0d cycles after TLAST, limit %0d for a visible record",
+                 worst_push, MaxRecordLatency));
+  if (worst_push > MaxRecordLatency)
+    fail($sformatf("record pushed %0d cycles after TLAST, limit %0d", worst_push,
                    MaxRecordLatency));
 `endif
 endtask
