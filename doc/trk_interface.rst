@@ -420,7 +420,7 @@ With frames of at least 16 columns sent back to back,
 cycle is lost between them, for any mix of plane counts and after any
 shorter frames. When the run starts with no page waiting, this holds while
 each job waits at most 12 cycles for completion queue room and its context
-read. After shorter frames such waits can cost up to 13 cycles between two
+read. After shorter frames such waits can cost up to 15 cycles between two
 frames of the run.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after

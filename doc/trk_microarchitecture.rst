@@ -100,7 +100,8 @@ dropped before its access phase from aborting, and it makes
 3.2 Page handoff
 ----------------
 
-The page handoff is a valid and ready pair, given in the table below.
+The page handoff is a valid and ready pair with a release, given in the
+table below.
 
 ==============================  ======  =================  ==================================================
 Signal                          Width   Driver             Meaning
@@ -108,9 +109,17 @@ Signal                          Width   Driver             Meaning
 ``hist_est_page_valid``         1       ``nyl_trk_hist``   A page waits
 ``hist_est_page``               struct  ``nyl_trk_hist``   ``nyl_trk_page_t``: job, flags and counts
 ``est_hist_page_ready``         1       ``nyl_trk_est``    The estimator takes the page when valid
+``est_hist_page_release``       1       ``nyl_trk_est``    The estimator no longer reads the taken page
 ==============================  ======  =================  ==================================================
 
-``hist_est_page`` is page slot 0 of ``nyl_trk_hist`` (section 4.2).
+``hist_est_page`` is page slot 0 of ``nyl_trk_hist`` (section 4.2). The
+estimator copies the job fields, the flags and the counts of the hard level
+at the take. Its side unit reads the other level counts from
+``hist_est_page`` as it issues them, so slot 0 is held, unchanged and not
+offered, from the take to the release. The release comes with the last
+issue (2, 6 and 14 cycles after the take for 1, 2 and 3 planes), or with the
+record push when the page ends first. A release while no page is held has
+no effect.
 ``est_hist_page_ready`` must stay high until a page is taken, because
 ``nyl_trk_hist`` takes a short frame on it while a page waits (section 4.3).
 ``nyl_trk_hist`` sets the aborted flag of the waiting pages in the abort
@@ -216,19 +225,18 @@ count has landed.
 --------------
 
 A page waits for the estimator from the end of its job until the estimator
-takes it, first in the count registers and then in one of two page slots.
-Each slot holds the job fields, the flags and the counts of one page. Slot 0
-drives ``hist_est_page``, and when the estimator takes its page, slot 1
-shifts into it. A page moves from the count registers in the cycle its
-counts are complete if a slot is free after the estimator's take in that
-cycle, and otherwise in the cycle the estimator takes the page in slot 0. It
-moves into the first free slot. The move clears the count registers,
-and a page reaches the estimator 3 cycles after its TLAST beat at the
-earliest. Each of the two ended entries takes the job fields when the job is
-taken and its flags when the job ends, and the counting logic keeps only the
-job's plane and column counts. The abort cycle sets the aborted flag of both
-ended entries and of both page slots, including a page that shifts in that
-cycle.
+takes it, first in the count registers and then in one of two page slots. Each
+slot holds the job fields, the flags and the counts of one page. Slot 0 drives
+``hist_est_page``. The estimator holds it from its take to its release
+(section 3.2), and at the release slot 1 shifts into it. A page moves from the
+count registers in the cycle its counts are complete if a slot is free after a
+release in that cycle, and otherwise in the cycle of the next release. It
+moves into the first free slot. The move clears the count registers, and a
+page reaches the estimator 3 cycles after its TLAST beat at the earliest. Each
+of the two ended entries takes the job fields when the job is taken and its
+flags when the job ends, and the counting logic keeps only the job's plane and
+column counts. The abort cycle sets the aborted flag of both ended entries and
+of both page slots, including a page that shifts in that cycle.
 
 The counts of a page cover every plane taken, including those of an
 incomplete last column. Such a page ends INPUT_ERROR or ABORTED, and its
@@ -238,9 +246,11 @@ completion record carries no counts.
 ---------------
 
 Between frames, ``s_axis_tready`` is set for an offered job that is not
-aborted as given in the table below, from the pages waiting after the cycle
-in which it is decided.
-The estimator is idle when its ready is high and slot 0 is empty. The offer
+aborted as given in the table below, from the pages in the unit after the
+cycle in which it is decided. Pages waiting are those in the count registers
+and the slots that the estimator has not taken, and the held page is counted
+only where the table says so. The estimator is idle when its ready is high
+and slot 0 is empty. The offer
 of a take cycle never raises the ready, because it is the job just taken, so
 the ready is low in the cycle after a one-beat frame.
 
@@ -250,7 +260,8 @@ Pages waiting   Frame taken
 0               Always
 1               When the offered job has at least 16 columns, or the estimator
                 is idle
-2               When the offered job has at least 16 columns
+2               When the offered job has at least 16 columns and no page is
+                held
 3 or more       Never
 ==============  ===============================================================
 
@@ -271,8 +282,10 @@ planes (Tracking Engine Algorithm Specification, section 7). A frame of at
 least 16 columns lasts at least 32, 48 and 64 beats, at least 12 beats longer
 than the estimator's work on its own page. When frames k and k + 1 are sent
 back to back and both have at least 16 columns, ``s_axis_tready`` is high in
-the cycle after the TLAST beat of frame k exactly when the estimator has taken
-page k - 2 by then, because pages k - 1 and k are then the only waiting pages.
+the cycle after the TLAST beat of frame k exactly when the estimator has
+released page k - 2 by then, because pages k - 1 and k are then the only
+pages in the unit. A page is released 2, 6 and 14 cycles after its take for
+1, 2 and 3 planes (section 3.2).
 
 Let W(k) be the estimator's work ahead of page k, in cycles, when frame k is
 taken: the rest of its current page and every page waiting before page k. Let
@@ -282,14 +295,18 @@ later than W(k) cycles after the take. In a run without lost cycles, frame
 k + 1 is taken D(k) cycles after frame k, so W(k + 1) = max(W(k) - D(k), 2) +
 C(k), which is at most max(W(k) - 12, C(k) + 2).
 
-Page k - 2 is taken by the TLAST beat of frame k when W(k - 2) is at most D(k
-- 2) + D(k - 1) + D(k) - 1, which is at least 95. A run that starts with no
-page waiting has W at most 43 at its first frame. A run that follows shorter
-frames has W at most 85, because the last shorter frame was taken with at most
-45 cycles of work ahead of it (section 4.5), and a one-column three-plane
-frame adds 43 cycles of work in 4 beats. W then falls by at least 12 with
-every complete frame of the run, so page k - 2 is always taken in time and no
-cycle is lost, for every mix of plane counts. A frame cut short on its first
+Page k - 2 is released by the TLAST beat of frame k when W(k - 2) and its own
+release time are together at most D(k - 2) + D(k - 1) + D(k) - 1. That sum is
+at least 95, and at least 111 when page k - 2 has two or three planes. A run
+that starts with no page waiting has W at most 43 at its first frame. A run
+that follows shorter frames has W at most 85, because the last shorter frame
+was taken with at most 45 cycles of work ahead of it (section 4.5), and a
+one-column three-plane frame adds 43 cycles of work in 4 beats. W then falls
+by at least 12 with every complete frame of the run, so page k - 2 is always
+released in time (85 + 14 = 99 is below 111) and no cycle is lost, for every
+mix of plane counts. The page of the last shorter frame is released at most 59
+cycles (45 + 14) after its take, and the sum over it and the first two frames
+of the run is at least 4 + 32 + 32 - 1 = 67. A frame cut short on its first
 beat adds 3 cycles of work in 2 cycles, so a series of them raises W by one
 cycle per frame. W stays at or below 85 all the same, because at most two
 pages wait at a take and two three-plane pages never wait behind a current
@@ -298,13 +315,13 @@ plane counts at 16 columns and longer frames in every order from an idle
 engine, and ``long_after_short`` and ``throughput_short`` send runs of them
 after one to five shorter frames. The ``nyl_trk_hist_checker`` assertion that
 ``s_axis_tready`` follows such a TLAST beat whenever at most one earlier page
-waits holds in every test.
+is in the unit holds in every test.
 
 Every cycle that the estimator waits for completion queue room or for its
 context read grant adds to C. With up to 12 such cycles per job, C(k) stays at
 or below D(k) (36 + 12 = 48 for two planes), so W does not grow. From no page
 waiting W stays at or below 55, and no cycle is lost either. After shorter
-frames W can reach 108, and up to 108 - 95 = 13 cycles can be lost between
+frames W can reach 108, and up to 108 + 2 - 95 = 15 cycles can be lost between
 one-plane frames of 16 columns. This case is derived, not run, because no test
 lets the completion queue fill while it measures the input timing.
 

@@ -147,27 +147,27 @@ module nyl_trk_top
   // ===========================================================================
 
   nyl_trk_est u_est (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .hist_est_page_valid (hist_est_page_valid),
-      .hist_est_page       (hist_est_page),
-      .est_hist_page_ready (est_hist_page_ready),
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .hist_est_page_valid  (hist_est_page_valid),
+      .hist_est_page        (hist_est_page),
+      .est_hist_page_ready  (est_hist_page_ready),
       .est_hist_page_release(est_hist_page_release),
-      .regs_units_abort    (regs_units_abort),
-      .regs_est_cpl_room   (regs_est_cpl_room),
-      .est_regs_cpl_reserve(est_regs_cpl_reserve),
-      .est_regs_cpl_valid  (est_regs_cpl_valid),
-      .est_regs_cpl        (est_regs_cpl),
-      .est_ctx_rd_valid    (est_ctx_rd_valid),
-      .est_ctx_rd_ctx      (est_ctx_rd_ctx),
-      .ctx_est_rd_ready    (ctx_est_rd_ready),
-      .ctx_est_rsp_valid   (ctx_est_rsp_valid),
-      .ctx_est_rsp         (ctx_est_rsp),
-      .est_ctx_wr_valid    (est_ctx_wr_valid),
-      .est_ctx_wr_ctx      (est_ctx_wr_ctx),
-      .est_ctx_wr_word     (est_ctx_wr_word),
-      .est_ctx_hold        (est_ctx_hold),
-      .est_ctx_hold_ctx    (est_ctx_hold_ctx)
+      .regs_units_abort     (regs_units_abort),
+      .regs_est_cpl_room    (regs_est_cpl_room),
+      .est_regs_cpl_reserve (est_regs_cpl_reserve),
+      .est_regs_cpl_valid   (est_regs_cpl_valid),
+      .est_regs_cpl         (est_regs_cpl),
+      .est_ctx_rd_valid     (est_ctx_rd_valid),
+      .est_ctx_rd_ctx       (est_ctx_rd_ctx),
+      .ctx_est_rd_ready     (ctx_est_rd_ready),
+      .ctx_est_rsp_valid    (ctx_est_rsp_valid),
+      .ctx_est_rsp          (ctx_est_rsp),
+      .est_ctx_wr_valid     (est_ctx_wr_valid),
+      .est_ctx_wr_ctx       (est_ctx_wr_ctx),
+      .est_ctx_wr_word      (est_ctx_wr_word),
+      .est_ctx_hold         (est_ctx_hold),
+      .est_ctx_hold_ctx     (est_ctx_hold_ctx)
   );
 
   // ===========================================================================
