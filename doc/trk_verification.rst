@@ -459,19 +459,22 @@ Test                  Checks                                                    
                       cycle is lost at any boundary (each loss is reported with its
                       two frames), and every record is pushed within 100 cycles of
                       TLAST
-``throughput_short``  Runs of 1 to 15 columns with every plane count, each followed back
-                      to back by a run of 4 to 8 frames of 16 to 40 columns with mixed
-                      plane counts, behind four long frames from an idle engine. Each
-                      pair of plane counts is sent in one-column frames ahead of three
-                      one-plane frames of 16 columns, and 60 random pairs of runs follow
-                      in a second stream. Jobs are submitted ahead and records popped,
-                      so the completion queue never fills. No cycle is lost before the
-                      first long frame of a run or between its frames. A short frame
-                      waits at most the estimator's cycles per job (12, 36 or 43) of the
-                      job ahead of the page before it, or of the two jobs ahead when
-                      that page is of a long frame, and one cycle more. Every frame is
-                      taken at one beat a cycle and every record is pushed within 100
-                      cycles of TLAST
+``throughput_short``  Two streams, each behind four frames of 16 to 40 columns from an
+                      idle engine. In the first, every ordered pair of plane counts is
+                      sent in two one-column frames, after a frame of 1 to 3 columns,
+                      ahead of three one-plane frames of 16 columns and three of 16 to
+                      40 columns with mixed plane counts. The second holds 60 runs of
+                      one to five frames of 1 to 15 columns, each followed back to back
+                      by 4 to 8 frames of 16 to 40 columns with mixed plane counts,
+                      about a third of them starting with three one-plane frames of 16
+                      columns. Jobs are submitted ahead and records popped, so the
+                      completion queue never fills. No cycle is lost before the first
+                      long frame of a run or between its frames. A short frame waits at
+                      most the estimator's cycles per job (12, 36 or 43) of the job
+                      ahead of the page before it, or of the two jobs ahead when that
+                      page is of a long frame, and one cycle more. Every frame is taken
+                      at one beat a cycle and every record is pushed within 100 cycles
+                      of TLAST
 ``long_after_short``  Two three-plane frames of 1 column and six one-plane frames of 16
                       columns on one context, all eight jobs submitted before the
                       frames. Then one to three frames of 1 to 4 columns of each plane
@@ -532,19 +535,22 @@ Test                  Checks                                                    
                       outer levels at -128 and +127, pages drifted by 2 or 24 steps
 ``abort_one_beat``    One-beat frame of the offered job whose beat arrives in the abort
                       cycle, followed by a job whose frame must be matched
-``one_beat_offer``    One-beat frame of the only outstanding job, sent after its submit,
-                      waiting for its submit, or taken in the abort cycle so that its
-                      job ends ``ABORTED``. In a fourth case the beat waits behind the
-                      pages of two short jobs when the abort comes, so its job is taken
-                      without a frame and the beat is discarded with ``UNKNOWN_FRAME``.
-                      The next frame follows with no gap, and its job is submitted 40 to
-                      60 cycles later. ``s_axis_tready`` is low in every cycle after the
-                      beat (after the abort in the fourth case) up to the submit's
-                      access cycle, and the waiting frame is then taken within two
-                      cycles, at one beat a cycle, and counted for its job. Each case
-                      has jobs of fewer and of at least 16 columns on both sides, except
-                      the waiting beat of the fourth case, and the cases together have
-                      every pair of plane counts
+``one_beat_offer``    One-beat frame of the only outstanding job, sent after its submit
+                      or waiting for it, so that its job ends ``INPUT_ERROR``, or taken
+                      in the abort cycle so that its job ends ``ABORTED``. In a fourth
+                      case the beat waits behind the pages of two three-plane jobs of
+                      one column when the abort comes, so its job is taken without a
+                      frame and the beat is discarded with ``UNKNOWN_FRAME``. The next
+                      frame follows with no gap, and its job is submitted 40 to 60
+                      cycles later. ``s_axis_tready`` is watched in every cycle after
+                      the beat (after the abort in the fourth case) and must stay low up
+                      to the submit's access cycle. The waiting frame is then taken at
+                      one beat a cycle and counted for its job, within two cycles of
+                      that access, or in the fourth case in the cycle after the
+                      discarded beat, which is taken within two. Each case has jobs of
+                      fewer and of at least 16 columns on both sides, except the waiting
+                      beat of the fourth case, and the cases together have every pair of
+                      plane counts
 ``extreme_pages``     Pages of all ones, all zeros and all but a few cells of one
                       value at high error rates, with ``min_err`` set to one of the
                       page's own counts in half of the jobs (section 6)

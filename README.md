@@ -274,8 +274,8 @@ measurement's own pages through the engine (`measure_pages`).
 | Pages of all ones and all zeros at the optimum, hard and three-plane reads, contexts within 0.1 sigma on all 12 pages | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, three-plane reads | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, hard reads | 80 % (worst 0.165 sigma) | 100 % | `make trk-measure` |
-| Input cycles lost between back-to-back frames of 16 columns | 0 | at most 2 | `make test-trk` (`throughput_mix`, every mix of plane counts, and `throughput`) |
-| Input cycles lost after shorter frames: before a short frame, before the first frame of 16 columns or more of a run, after each of that run's first three frames | 44 with one three-plane job ahead, 1, 11, worst of seeds 74, 75 and 201 to 216 | the interface specification, section 5.3: the estimator's cycles per job ahead and one more, 1, 11 | `make sim-run-trk TRK_CFG=default TEST=throughput_short SEED=n` for each seed; `make test-trk` runs seeds 74 and 75 |
+| Input cycles lost between back-to-back frames of 16 columns or more, for every mix of plane counts from an idle engine, and in runs that follow one to five shorter frames, at the start of the run and after each of its frames (worst of seeds 74, 75 and 201 to 216 of `throughput_short` and seeds 76 and 77 of `long_after_short`) | 0 | at most 2 | `make test-trk` (`throughput_mix`, `throughput`, `long_after_short` and `throughput_short`), and `make sim-run-trk TRK_CFG=default TEST=throughput_short SEED=n` for seeds 201 to 216 |
+| Cycles with `s_axis_tready` low before a frame of fewer than 16 columns, worst of seeds 74, 75 and 201 to 216 of `throughput_short` | 44, with one three-plane job ahead | None set by the requirements. The interface specification, section 5.3, bounds it at the estimator's cycles per job ahead and one cycle more | `make sim-run-trk TRK_CFG=default TEST=throughput_short SEED=n` for each seed (`make test-trk` runs seeds 74 and 75) |
 | Record latency from the frame's TLAST beat, with room in the completion queue, `CPL_HEAD0` read every 4 cycles | at most 50 cycles | at most 100 | `make test-trk` (`latency`) |
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
@@ -316,7 +316,7 @@ fails, or a weakness found in review, with its reason.
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its first layout (`make pnr-trk` on `6d61e4a`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +43.1 ps at WC and +484.9 ps at BC. |
 | Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the nine routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The eight decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
-| Engine input timing while jobs wait for room not exercised | The interface specification, section 5.3, bases the zero loss between frames of at least 16 columns on at most 12 cycles of waiting per job for completion queue room and the context read. `throughput_mix` and `throughput_short` pop every record, so the completion queue never fills, and no test measures the input timing while jobs wait for room. |
+| Engine input timing while jobs wait for room not exercised | Every cycle that the estimator waits for completion queue room or for its context read adds to its work on a page. The interface specification, section 5.3, and the microarchitecture specification, section 4.4, derive that a run of frames of at least 16 columns that starts with no page waiting loses no cycle while each job waits at most 12 such cycles, and that after shorter frames such waits can cost up to 15 cycles between two frames of the run. Both figures are derived, not run, because `throughput_mix`, `throughput`, `long_after_short` and `throughput_short` keep room in the completion queue, and no test lets the queue fill while it measures the input timing. |
 | Clear arcs switched on from the flow's step input | `syn/platform.tcl` finds the step from the first argument of the flow's `load_design` in the call frames, and switches the clear arcs on from the placed design. A change of that procedure in the flow scripts would leave them off during repair, which the routed timing still catches. |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
 | Job queue checks with cases no run reaches | The job queue checkers follow every record of a reused tag, but the job order proofs (`make formal`, `make formal-trk`) still follow a record of the tracked tag only when no earlier record of that tag waits. No test clears `LATE_ABORT` in the cycle of a late-abort push, which `a_late_abort_on_push` covers. In the `queue_traffic` run on seed 49 no accepted pop meets a push, and whether another CI run reaches that case was not checked. The engine's queue checker compares its record count with the queue, but has no check of its job counts like the decoder's `a_track_jobs_counted`. |
