@@ -388,14 +388,22 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``no_context``, ``lookup_updates``,
                                                      ``one_column``, ``throughput``,
                                                      ``throughput_mix``,
-                                                     ``throughput_short``,
-                                                     ``long_after_short``, ``latency``,
-                                                     ``gain_sweep``
+                                                     ``throughput_short``, ``long_after_short``,
+                                                     ``latency``, ``gain_sweep``,
+                                                     ``measure_pages``, ``backpressure``,
+                                                     ``offset_limits``, ``one_beat_offer``,
+                                                     ``extreme_pages``, ``extreme_levels``,
+                                                     ``tag_reuse``
 Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
-                                                     ``abort_traffic``
-Not run, reads the table's write port                ``write_sweep``, ``reset``
+                                                     ``abort_traffic``, ``abort_planes``,
+                                                     ``abort_resubmit``, ``abort_one_beat``,
+                                                     ``abort_queued``
+Not run, reads the record push                       ``apb_abandon``
+Not run, reads the table's write port                ``write_sweep``, ``reset``,
+                                                     ``write_meet``, ``wdata_held``
 Not run, reads the frame event and record push       ``meet_sweep``
-Not run, injects faults                              ``parity``
+Not run, reads the context port hand-overs           ``read_meet``
+Not run, injects faults                              ``parity``, ``statuses``, ``ctx_status``
 ===================================================  ===========================================
 
 4. Test plan
