@@ -391,13 +391,12 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``throughput_short``, ``long_after_short``,
                                                      ``latency``, ``gain_sweep``,
                                                      ``measure_pages``, ``backpressure``,
-                                                     ``offset_limits``, ``one_beat_offer``,
-                                                     ``extreme_pages``, ``extreme_levels``,
-                                                     ``tag_reuse``
+                                                     ``offset_limits``, ``extreme_pages``,
+                                                     ``extreme_levels``, ``tag_reuse``
 Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
                                                      ``abort_traffic``, ``abort_planes``,
                                                      ``abort_resubmit``, ``abort_one_beat``,
-                                                     ``abort_queued``
+                                                     ``abort_queued``, ``one_beat_offer``
 Not run, reads the record push                       ``apb_abandon``
 Not run, reads the table's write port                ``write_sweep``, ``reset``,
                                                      ``write_meet``, ``wdata_held``

@@ -10,8 +10,7 @@ function automatic bit port_test(string name);
     "smoke", "random_jobs", "back_to_back", "framing", "submit_refuse", "pop_empty",
     "no_context", "lookup_updates", "one_column", "throughput", "throughput_mix",
     "throughput_short", "long_after_short", "latency", "gain_sweep", "measure_pages",
-    "backpressure", "offset_limits", "one_beat_offer", "extreme_pages", "extreme_levels",
-    "tag_reuse":
+    "backpressure", "offset_limits", "extreme_pages", "extreme_levels", "tag_reuse":
     return 1'b1;
     default: return 1'b0;
   endcase
