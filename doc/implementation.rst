@@ -964,28 +964,45 @@ synthesis figures below do not depend on it.
 
 ``make synth-trk`` synthesizes the engine as one flat netlist and times it
 before placement, with the clock ideal and no wire load. The results are
-given in the table below, for the current sources under the current
-constraints (commit ``521fe43``), for the first sources (commit ``1f414b6``)
-and for the sources after the estimator was made serial and the input unit
-counts each plane as it arrives (commit ``aeea192``). The two earlier runs
-came before the current constraints and gave every input 0.30 P where it now
-takes 0.50 P (section 2.1).
+given in the table below. The current sources are those of commit
+``db0a4aa``, whose input unit holds two page slots and whose estimator reads
+the level counts from the held slot. The other columns give the sources
+before that change (commit ``521fe43``) under the same constraints, the first
+sources (commit ``1f414b6``) and the sources after the estimator was made
+serial and the input unit counts each plane as it arrives (commit
+``aeea192``). The two earliest runs came before the current constraints and
+gave every input 0.30 P where it now takes 0.50 P (section 2.1).
 
-=========================================  ==========================  ==========================  ==========================
-Figure                                     ``521fe43``                 ``1f414b6``                 ``aeea192``
-=========================================  ==========================  ==========================  ==========================
-Standard cells                             38,172                      53,430                      41,010
-Macros                                     2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``
-Cells counted against the layout limit     38,174                      53,432                      41,012
-Area, cells                                5,114.1 um2                 7,173.7 um2                 5,575.2 um2
-Area, macros                               561.8 um2                   561.8 um2                   561.8 um2
-Worst setup slack, WC                      +166.0 ps                   +626.4 ps                   +683.4 ps
-Worst setup slack, BC                      +760.4 ps                   +1,253.0 ps                 +1,275.1 ps
-Worst hold slack, WC (not judged)          +33.8 ps                    +53.8 ps                    +36.1 ps
-Worst hold slack, BC (not judged)          +9.0 ps                     +20.5 ps                    +18.2 ps
-Ports without a minimum or maximum delay   none (330 in, 47 out)       none (330 in, 47 out)       none (330 in, 47 out)
-Flow time                                  83 s                        334 s                       199 s
-=========================================  ==========================  ==========================  ==========================
+=========================================  ==========================  ==========================  ==========================  ==========================
+Figure                                     ``db0a4aa`` (current)       ``521fe43``                 ``1f414b6``                 ``aeea192``
+=========================================  ==========================  ==========================  ==========================  ==========================
+Standard cells                             39,563                      38,172                      53,430                      41,010
+Macros                                     2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``    2 ``fakeregfile_128x64``
+Cells counted against the layout limit     39,565                      38,174                      53,432                      41,012
+Area, cells                                5,285.1 um2                 5,114.1 um2                 7,173.7 um2                 5,575.2 um2
+Area, macros                               561.8 um2                   561.8 um2                   561.8 um2                   561.8 um2
+Worst setup slack, WC                      +153.4 ps                   +166.0 ps                   +626.4 ps                   +683.4 ps
+Worst setup slack, BC                      +754.9 ps                   +760.4 ps                   +1,253.0 ps                 +1,275.1 ps
+Worst hold slack, WC (not judged)          +34.5 ps                    +33.8 ps                    +53.8 ps                    +36.1 ps
+Worst hold slack, BC (not judged)          +9.0 ps                     +9.0 ps                     +20.5 ps                    +18.2 ps
+Ports without a minimum or maximum delay   none (330 in, 47 out)       none (330 in, 47 out)       none (330 in, 47 out)       none (330 in, 47 out)
+Flow time                                  109 s                       83 s                        334 s                       199 s
+=========================================  ==========================  ==========================  ==========================  ==========================
+
+On commit ``db0a4aa`` ``make synth-trk TRK_SYN_CORES=2`` passes both
+checks, with 124 s of wall time on two cores beside a layout and simulation
+builds. The count is 435 cells below the limit and 1,391 above
+that of commit ``521fe43``. The worst setup path at WC runs from ``paddr[1]``
+through the register decode into a job queue entry
+(``u_regs.u_queue.job_q[2][68]``). It has 26 cells, 5 of them buffers, and
+takes 1,140.2 ps after the input delay of 1,302.0 ps. The next paths run
+from ``s_axis_tdata[64]`` into a group sum flop of the fourth popcount
+(+186.1 ps) and from ``paddr[1]`` into other flops of the job queue
+(+209.6 ps to +299.2 ps). At BC the worst setup path is the same
+(+754.9 ps). The worst hold paths at BC run from output flops to ``irq``,
+``lkp_rsp_valid`` and ``pslverr`` (+9.0 ps against the output hold of
+40 ps), and from the context command register of ``u_regs`` to the write
+data pins of the table macros (+18.2 ps).
 
 On commit ``521fe43`` ``make synth-trk`` passes both checks, with 93 s of
 wall time on two cores beside a layout and a full-size synthesis. Its worst
@@ -1115,7 +1132,7 @@ Target              Simulator  Start state                                  Test
 ==================  =========  ===========================================  ==============================
 ``gls-trk-x``       Icarus     Every flop and macro word unknown            Reset, registers, context, one
                                                                             hard-read job
-``gls-trk-top``     Verilator  Flops and macro words random                 The 25 top-level runs of
+``gls-trk-top``     Verilator  Flops and macro words random                 The 40 top-level runs of
                                                                             ``dv/trk/gls/gls.list``
 ==================  =========  ===========================================  ==============================
 
@@ -1141,73 +1158,93 @@ of ``dv/gls`` as in the decoder's netlist build. The testbench then checks
 at the ports only, and lookup results are checked against the offsets each
 context took, in order (tracking engine verification document, section
 3.6). The netlist build fails at its start every test that it does not
-list as reading no internal signal. The list holds the 15 runs of the
+list as reading no internal signal. The list holds the 26 runs of the
 default build in the engine's test list that read no internal signal and
-inject no fault, each with its seed there, the 7 runs of the minimal build
-of the same tests, with their seeds, on the same netlist, and the three runs
-of ``throughput_mix`` (seeds 71 and 73 of the default build and 72 of the
-minimal build), which reads no internal signal under ``NYL_NETLIST``. The two
-runs of ``throughput_short``, which fail on the RTL and are listed as known
-there, are not in the list and have not been run on a netlist. The runs
-take ``TRK_GLS_JOBS`` jobs (2 by default) through ``dv/tools/run_tests.py``,
-and a run passes on a clean exit whose last result line is ``TEST PASSED``.
+inject no fault, each with its seed there, and the 14 runs of the minimal
+build of the same tests, with their seeds, on the same netlist. It includes
+``throughput_mix``, ``throughput_short`` and ``long_after_short``, which read
+no internal signal under ``NYL_NETLIST``, and ``measure_pages``,
+``backpressure``, ``offset_limits``, ``extreme_pages``, ``extreme_levels`` and
+``tag_reuse``. ``one_beat_offer`` is not in the list, because half of its
+rounds abort the job of the one-beat frame and the outcome of an abort is
+judged from the record push and the context write, which the netlist build
+does not see. The runs take ``TRK_GLS_JOBS`` jobs (2 by default) through
+``dv/tools/run_tests.py``, and a run passes on a clean exit whose last
+result line is ``TEST PASSED``.
 
 The results of the steps of one ``make gls-trk TRK_GLS_JOBS=2`` on commit
-``c270568`` are given in the table below. The netlist came from ``make
-synth-trk`` on commit ``521fe43`` (section 6.2), whose engine sources are the
-same. The target passed in 1 min 29 s of wall time, on the shared machine
-beside a layout and a full-size synthesis.
+``52ec1d8`` are given in the table below. The netlist came from ``make
+synth-trk TRK_SYN_CORES=2`` on commit ``db0a4aa`` (section 6.2), whose engine
+sources are the same. The target passed in 3 min 38 s of wall time, on the
+shared machine beside a layout and simulation builds.
 
 ======================================  =====================================================  =========
 Step                                    Result                                                 Wall time
 ======================================  =====================================================  =========
-``gls-trk-x``                           Pass, 1,268 ns simulated, no unknown control output,   6 s
+``gls-trk-x``                           Pass, 1,268 ns simulated, no unknown control output,   9 s
                                         ``prdata`` and the lookup response known while idle
-Verilator build of the top-level        No warning, 25 MB of C++                               53 s
+Verilator build of the top-level        No warning, 27 MB of C++                               111 s
 testbench
-``gls-trk-top``                         Pass, 25 of 25 runs                                    30 s
+``gls-trk-top``                         Pass, 40 of 40 runs                                    97 s
 ======================================  =====================================================  =========
 
 The runs of ``gls-trk-top`` are given in the table below. Records are the
 records popped and compared with the model, and lookups the lookup results
-checked against the contexts' offsets. The 25 runs popped 3,696 records,
-checked 178,848 lookups and took 402,905 cycles.
+checked against the contexts' offsets. The 40 runs popped 7,022 records,
+checked 374,029 lookups and took 775,268 cycles.
 
-==================  ====  =======  =====================  =======  ======  =========
-Test                Seed  Records  Frames (1/2/3 planes)  Lookups  Cycles  Wall time
-==================  ====  =======  =====================  =======  ======  =========
-``random_jobs``     1     320      106/104/110            15,775   27,108  3.5 s
-``random_jobs``     16    320      111/109/100            15,874   26,845  3.5 s
-``random_jobs``     17    320      111/119/90             18,117   30,384  3.8 s
-``throughput``      13    96       32/32/32               0        15,556  1.8 s
-``lookup_updates``  9     120      45/34/41               10,858   11,329  1.0 s
-``lookup_updates``  19    120      42/36/42               11,610   12,089  1.1 s
-``latency``         14    30       10/10/10               14,057   14,420  1.7 s
-``back_to_back``    3     96       32/32/32               2,218    11,916  1.4 s
-``gain_sweep``      15    48       16/16/16               0        13,669  1.4 s
-``one_column``      12    96       32/32/32               0        11,475  1.0 s
-``framing``         4     54       15/19/20               487      8,002   0.8 s
-``no_context``      7     30       12/7/11                7,136    7,451   0.7 s
-``submit_refuse``   5     8        1/7/0                  0        6,930   0.6 s
-``pop_empty``       6     3        1/1/1                  0        5,790   0.5 s
-``smoke``           2     6        2/2/2                  57       5,377   0.6 s
-``random_jobs``     22    320      108/94/118             17,277   29,334  3.9 s
-``random_jobs``     24    320      103/109/108            18,079   30,967  4.1 s
-``lookup_updates``  30    120      38/46/36               9,938    10,398  1.0 s
-``back_to_back``    25    96       32/32/32               2,150    12,219  1.5 s
-``framing``         26    54       23/18/13               528      7,690   0.8 s
-``no_context``      27    30       7/8/15                 7,082    7,397   0.7 s
-``smoke``           21    6        2/2/2                  72       5,406   0.5 s
-``throughput_mix``  71    361      122/127/112            7,306    30,139  4.0 s
-``throughput_mix``  73    361      123/113/125            7,525    30,263  4.1 s
-``throughput_mix``  72    361      120/118/123            12,702   30,751  4.1 s
-==================  ====  =======  =====================  =======  ======  =========
+====================  ====  =======  =====================  =======  ======  =========
+Test                  Seed  Records  Frames (1/2/3 planes)  Lookups  Cycles  Wall time
+====================  ====  =======  =====================  =======  ======  =========
+``measure_pages``     52    104      60/0/44                53,339   53,840  15.5 s
+``long_after_short``  76    539      219/146/174            9,476    36,995  11.9 s
+``throughput_short``  75    633      253/199/181            14,781   37,881  10.9 s
+``throughput_short``  74    621      269/181/171            14,165   35,892  10.5 s
+``random_jobs``       16    320      96/119/105             15,233   25,747  8.9 s
+``throughput_mix``    73    361      123/113/125            7,525    30,263  9.3 s
+``throughput_mix``    71    361      125/117/119            12,452   29,976  9.3 s
+``random_jobs``       1     320      104/110/106            10,786   27,361  6.6 s
+``random_jobs``       17    320      112/117/91             11,828   30,415  9.8 s
+``backpressure``      56    186      63/60/63               14,947   24,930  6.1 s
+``throughput``        13    96       32/32/32               0        15,556  3.4 s
+``extreme_levels``    53    96       32/32/32               10,352   15,848  3.0 s
+``latency``           14    30       10/10/10               14,057   14,420  3.2 s
+``back_to_back``      3     96       32/32/32               2,222    11,916  2.9 s
+``lookup_updates``    9     120      45/34/41               10,858   11,329  2.6 s
+``lookup_updates``    19    120      42/36/42               11,610   12,089  2.0 s
+``gain_sweep``        15    48       16/16/16               0        13,669  2.6 s
+``framing``           4     54       15/19/20               487      8,002   1.3 s
+``one_column``        12    96       32/32/32               0        11,475  1.9 s
+``offset_limits``     45    24       0/12/12                617      7,493   1.0 s
+``tag_reuse``         74    32       11/10/11               0        7,424   1.0 s
+``no_context``        7     30       12/7/11                7,136    7,451   1.1 s
+``submit_refuse``     5     8        1/7/0                  0        5,587   1.2 s
+``smoke``             2     6        2/2/2                  57       5,377   1.1 s
+``extreme_pages``     47    64       24/20/20               1,300    7,264   1.8 s
+``pop_empty``         6     3        1/1/1                  0        5,813   0.8 s
+``measure_pages``     62    104      60/0/44                53,079   53,581  16.0 s
+``long_after_short``  77    535      216/143/176            9,356    36,995  8.4 s
+``throughput_mix``    72    361      120/118/123            12,702   30,751  6.5 s
+``random_jobs``       24    320      96/111/113             12,240   29,538  6.1 s
+``random_jobs``       22    320      108/108/104            16,846   29,027  7.3 s
+``backpressure``      66    196      58/62/76               15,189   25,048  5.3 s
+``extreme_levels``    54    96       32/32/32               5,323    16,389  3.9 s
+``back_to_back``      25    96       32/32/32               2,150    12,219  2.1 s
+``lookup_updates``    30    120      38/46/36               9,938    10,398  2.0 s
+``tag_reuse``         75    32       12/11/9                0        8,755   1.0 s
+``framing``           26    54       23/18/13               524      7,690   1.1 s
+``no_context``        27    30       7/7/16                 7,181    7,496   1.6 s
+``extreme_pages``     48    64       24/20/20               6,201    7,962   1.5 s
+``smoke``             21    6        2/2/2                  72       5,406   0.6 s
+====================  ====  =======  =====================  =======  ======  =========
 
 The figures that these tests measure at the ports on the netlist are no
-input cycle lost between frames of 16 columns or more (limit 2), a record at
-most 50 cycles after TLAST (read resolution 4 cycles, limit 100) and at
-most 11, 35 and 42 cycles lost after one-column frames of one, two and three
-planes (limits 12, 36 and 43).
+input cycle lost between frames of 16 columns or more, also right after
+short frames (limit 2), every wait before a short frame within the limit of
+its boundary (worst 44 cycles against a limit of 44), a record at most 50
+cycles after TLAST (read resolution 4 cycles, limit 100) and at most 11, 35
+and 42 cycles lost after one-column frames of one, two and three planes
+(limits 12, 36 and 43).
 
 Not covered at gate level: timing, a routed netlist, the bound checkers,
 aborts, context writes that meet a job, events that meet a register access,
