@@ -150,3 +150,5 @@ sim-run: $(SIM_DIR)/$(CFG)/Vnyl_tb
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +CASES=$(ROOT)/dv/tests/cases \
 	  +verilator+coverage+file+$(TEST_DIR)/sim-run.dat \
 	  | tee $(TEST_DIR)/$(CFG)_$(TEST)_$(SEED).log
+	@result="$$(grep -E '^TEST (PASSED|FAILED)' $(TEST_DIR)/$(CFG)_$(TEST)_$(SEED).log | tail -n 1 || true)"; \
+	  test "$$result" = "TEST PASSED" || { echo "sim-run: $(TEST) seed $(SEED) did not pass"; exit 1; }

@@ -91,6 +91,8 @@ sim-run-trk: $(TRK_SIM_DIR)/$(TRK_CFG)/Vnyl_tb
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +verilator+coverage+file+$(TRK_TEST_DIR)/sim-run.dat \
 	  | tee $(TRK_TEST_DIR)/$(TRK_CFG)_$(TEST)_$(SEED).log
+	@result="$$(grep -E '^TEST (PASSED|FAILED)' $(TRK_TEST_DIR)/$(TRK_CFG)_$(TEST)_$(SEED).log | tail -n 1 || true)"; \
+	  test "$$result" = "TEST PASSED" || { echo "sim-run-trk: $(TEST) seed $(SEED) did not pass"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Coverage data
