@@ -686,15 +686,17 @@ File                     Points                                  Reason
 =======================  ======================================  ==================================================
 
 The figures of the current sources are given in the table below. They were
-measured with ``make test`` and ``make coverage`` in a run of ``.ci/run`` on
-a clean clone of commit ``9266380``.
+measured with ``make test-trk`` and ``make coverage-trk`` on commit
+``7dd37eb``, with the two page slots of the input unit. The 38 cover points
+are those of section 4.2, 25 of ``nyl_trk_tb_cover`` and 13 of the
+checkers.
 
 ==============================================  ================  ============
 Figure                                          Result            Target
 ==============================================  ================  ============
-Lines of ``rtl/nyl_trk.f``, checkers excluded   99.7 % (314/315)  >= 90 %
-Branches                                        99.6 % (443/445)  >= 90 %
-Cover points of the testbench and checkers      35 of 35          All
+Lines of ``rtl/nyl_trk.f``, checkers excluded   99.7 % (319/320)  >= 90 %
+Branches                                        99.6 % (447/449)  >= 90 %
+Cover points of the testbench and checkers      38 of 38          All
 Points excluded                                 9
 ==============================================  ================  ============
 
@@ -702,8 +704,8 @@ The two points not hit are the saturating arms of ``sat_est`` in
 ``nyl_trk_est``, because Verilator 5.052 never counts an ``if`` arm whose
 only statement is a ``return``. ``offset_limits`` forms the one-sided
 estimate from outer levels at -128 and +127 DAC steps with a ``max_step`` of
-16 or more. In its data the function's body is counted 6,911 times and
-the arm that falls through to the last ``return`` 419 times, so the
+16 or more. In its data the function's body is counted 6,482 times and
+the arm that falls through to the last ``return`` 424 times, so the
 other calls saturated. Which of the two arms each took is not recorded.
 
 The instrumentation makes the engine's builds and runs slower. Measured
@@ -970,6 +972,14 @@ A run of the whole table with the final tests, ``make mutants`` with
 29 decoder rows with ``M20`` waived, in 1,258 s of wall time and 4,250 s of
 CPU time. The unchanged copy passed every test that a row names, in every
 run.
+
+After the input unit gained its second page slot, ``make mutants-trk`` with
+``MUTANT_JOBS=2`` at commit ``7dd37eb`` killed all 30 engine rows again with
+the tests of the table below, in 1,243 s of wall time and 1,894 s of CPU
+time without an object cache. The old text of every engine row is still on
+exactly one line of its file, but the rows of ``nyl_trk_hist``,
+``nyl_trk_est`` and ``nyl_trk_est_side`` now lie 1 to 11 lines below their
+drawn line numbers, and the runner applies each at the nearest match.
 
 =====  ======================  ========  ============  ==================  ==================
 Id     File                    Class     Operator      Test                Result
