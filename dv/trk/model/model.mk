@@ -7,7 +7,7 @@
 # used alone
 TRK_MODEL_ROOT  ?= $(if $(ROOT),$(ROOT),.)
 TRK_MODEL_DIR   ?= $(TRK_MODEL_ROOT)/dv/trk/model
-TRK_MODEL_BUILD ?= $(TRK_MODEL_ROOT)/build/model/trk
+TRK_MODEL_BUILD ?= $(if $(BUILD),$(BUILD),$(TRK_MODEL_ROOT)/build)/model/trk
 TRK_PKG         ?= $(TRK_MODEL_ROOT)/rtl/nyl_trk_pkg.sv
 
 TRK_MODEL_SOURCES := $(TRK_PKG) $(TRK_MODEL_DIR)/nyl_trk_model_pkg.sv \
