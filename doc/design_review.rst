@@ -602,7 +602,30 @@ layout check, and the rule on reset is in both interface specifications.
        unit held one ended page in its count registers, so the fourth frame
        waited 14 cycles after the TLAST beat of the third.
      - medium
-     - A page register again holds the ended page, so the next frame of 16
-       columns or more is counted while one page waits for the estimator.
+     - Page slots hold the ended pages, so the next frame of 16 columns or
+       more is counted while pages wait for the estimator (see T12).
      - ``throughput_mix`` (every pair and triple of plane counts, 17 to 40
        columns and a random sequence, back to back)
+   * - T11
+     - Job A's frame is one beat with TLAST, and the frame of job B, not yet
+       submitted, follows in the next cycle. The ready was loaded from the
+       offer in the cycle that took A, so it rose for A again, B's first
+       beat was taken with no job offered and discarded as an unknown
+       frame, and job B never completed.
+     - high
+     - The offer of a take cycle never raises the ready, for counted and
+       aborted one-beat frames alike.
+     - ``one_beat_offer`` (four cases, the ready watched every cycle up to
+       the submit, the waiting frame counted for its job)
+   * - T12
+     - Two three-plane frames of one column, then six hard frames of 16
+       columns, back to back. With one page register, two three-plane pages
+       were still ahead of the estimator when the long run started, and the
+       first long frames waited 10 and 11 idle cycles.
+     - medium
+     - Two page slots, of which the estimator holds slot 0 from its take
+       to its release, and a ready rule that takes a frame of 16 columns or
+       more while at most two pages are in the unit. The bound is derived
+       in the engine's microarchitecture specification, section 4.4.
+     - ``long_after_short`` (one to three shorter frames ahead of six long
+       ones); ``throughput_short``; ``a_long_frame_gap`` in every test
