@@ -585,7 +585,7 @@ layout check, and the rule on reset is in both interface specifications.
        distribution before it are a budget of 0.15 P.
      - Reset section of the layout check in ``make pnr-U``, passed by
        ``nyl_out``, ``nyl_ingest`` and ``nyl_jobq``, and in ``make
-       pnr-trk``, whose first layout meets it
+       pnr-trk``, whose layout meets it
    * - 31
      - A block row repeats a column. An earlier edge freezes a bit, and a
        later edge of the same layer, which read it unfrozen, writes it with

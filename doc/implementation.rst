@@ -955,7 +955,7 @@ The estimate of its clock tree insertion delay is 150 ps. It was scaled
 before any layout of the engine from its size (about 7,000 flops on the
 143 um die of an early floorplan) between the measured tree of
 ``nyl_ingest`` and the figure of ``nyl_jobq``. The tree of the engine's
-first layout spans 246 ps to 294 ps at WC and 146 ps to 179 ps at BC
+layout spans 254 ps to 287 ps at WC and 148 ps to 175 ps at BC
 (section 6.3). Before the clock tree both clocks carry the estimate, so the
 synthesis figures below do not depend on it.
 
@@ -1076,10 +1076,10 @@ Unit                  Flops  Largest registers
 6.3 Layout
 ----------
 
-The engine has been laid out once, whole, by ``make pnr-trk`` with four
-threads on commit ``6d61e4a``, whose engine sources, constraints and flow
-are the current ones, in a work folder outside the build folder
-(``TRK_PNR_WORK``). Synthesis passed the cell count check (38,174 cells,
+The engine is laid out whole by ``make pnr-trk``. The layout ran with four
+threads on commit ``7dd37eb``, whose engine sources, constraints and
+flow are the current ones, in a work folder outside the build folder
+(``TRK_PNR_WORK``). Synthesis passed the cell count check (39,565 cells,
 section 6.2), and the design routed with no unrouted net and no DRC
 violation, but the check fails on setup at WC. The results are given in the
 table below, from the routed design with extracted parasitics.
@@ -1087,38 +1087,39 @@ table below, from the routed design with extracted parasitics.
 ===========================================  ====================================================
 Figure                                       Result
 ===========================================  ====================================================
-Cells                                        40,715 (2 ``fakeregfile_128x64``)
-Area                                         5,988.6 um2, of which 561.8 um2 of macros
-Setup slack, WC and BC                       -124.5 ps (fails), +484.9 ps
-Hold slack, WC and BC                        +66.5 ps, +18.6 ps
-Reset assertion to the outputs, setup        +43.1 ps at WC (``lkp_ready``), +484.9 ps at BC
-Reset assertion to the outputs, hold         +415.1 ps at WC, +210.1 ps at BC
+Cells                                        41,901 (2 ``fakeregfile_128x64``)
+Area                                         6,144.8 um2, of which 561.8 um2 of macros
+Setup slack, WC and BC                       -94.9 ps (fails), +497.1 ps
+Hold slack, WC and BC                        +63.2 ps, +21.1 ps
+Reset assertion to the outputs, setup        +88.0 ps at WC (``lkp_ready``), +497.1 ps at BC
+Reset assertion to the outputs, hold         +377.7 ps at WC, +177.0 ps at BC
 Output bits that reset assertion reaches     47 of the engine's, no other
-Tree, WC                                     245.8 ps to 294.0 ps, midpoint 269.9 ps
-Tree, BC                                     146.4 ps to 178.8 ps, midpoint 162.6 ps
+Tree, WC                                     253.6 ps to 287.4 ps, midpoint 270.5 ps
+Tree, BC                                     148.3 ps to 174.9 ps, midpoint 161.6 ps
 Unrouted nets, DRC violations                0, 0
-Flow time                                    2,444 s
+Flow time                                    4,080 s, on the shared machine beside simulations
 ===========================================  ====================================================
 
-The worst setup path at WC runs from ``s_axis_tdata[92]`` through 8 hold
-buffers (about 224 ps at WC) and the lane masks of the input unit into a
-group sum flop of its third popcount. Four paths from ``paddr[6]`` into
-flops of the job queue and the register unit also miss, by 55.0 ps to
-5.4 ps. The worst hold path at BC runs from the ``lkp_rsp_valid`` flop to
-its port. Reset assertion, from ``rst_n`` at 0.10 P through the clear of the
-synchronizer to the outputs, is met at both corners.
+The worst setup path at WC runs from ``s_axis_tdata[92]`` through 6 hold
+buffers and an input buffer (about 214 ps at WC) and the lane masks of the
+input unit into a group sum flop of popcount 3. Two more paths miss, from
+``paddr[5]`` into a job queue entry (-0.6 ps) and from ``psel`` into page
+slot 0 of the input unit (-0.5 ps). The worst hold path at BC runs from the
+``prdata[25]`` flop to its port. Reset assertion, from ``rst_n`` at 0.10 P
+through the clear of the synchronizer to the outputs, is met at both
+corners.
 
 The misses come from the estimate of 150 ps, against which the repairs after
 clock tree synthesis and global routing timed the ports at both corners
-(section 2.2). The tree reaches the flops from 246 ps to 294 ps at WC, so
+(section 2.2). The tree reaches the flops from 254 ps to 287 ps at WC, so
 input hold at WC looked about 100 ps short, and hold repair after the tree
-put 2,382 buffers on 1,122 endpoints. Input setup at WC looked 120 ps better
+put 2,263 buffers on 1,089 endpoints. Input setup at WC looked 120 ps better
 to the repairs than to the routed check, which times it against the WC
-midpoint. A larger estimate would instead make output hold at BC, which has
-+18.6 ps at 150 ps, look short and pad every output, so no single estimate
-serves both corners. A mend needs a latency of ``clk_io`` for each corner in
-the repair steps, which read one constraint file for both, and it has not
-been tried.
+midpoint, so every missing path starts at an input. A larger estimate would
+instead make output hold at BC, which has +21.1 ps at 150 ps, look short and
+pad every output, so no single estimate serves both corners. A mend needs a
+latency of ``clk_io`` for each corner in the repair steps, which read one
+constraint file for both, and it has not been tried.
 
 6.4 Gate-level test
 -------------------

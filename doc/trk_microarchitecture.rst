@@ -382,14 +382,17 @@ ASAP7, section 2), where every input arrives 0.50 P after the clock edge
 instead of 0.30 P, the same sources on commit ``521fe43`` give the same cell
 counts, with +166.0 ps at WC and +760.4 ps at BC. In both runs the worst WC
 path runs from ``s_axis_tdata`` through the lane masks to a group sum
-register of a popcount.
+register of a popcount. With the two page slots of the input unit and the
+held slot (sections 3.2 and 4.2, commit ``db0a4aa``), the check reads 39,565
+cells (39,563 in the summary), with +153.4 ps at WC and +754.9 ps at BC, and
+the worst WC path runs from ``paddr`` into a job queue entry.
 
 The cells and flops of each unit are given in the table below. They come
 from the same flow with the hierarchy kept (``SYNTH_HIERARCHICAL=1``), on
 commit ``471a5f6`` and on commit ``de62266``. On ``471a5f6`` the input unit
 still had its first page register, and ``de62266`` removed it. The current
-page register (section 4.2, 349 flops) came with ``f455b2a``, so neither
-column shows the current sources, which have not been synthesized by unit.
+page slots (section 4.2) came later, so neither column shows the current
+sources, which have not been synthesized by unit.
 Logic is not optimized across kept modules, so the totals are above the
 flattened count. ``nyl_trk_regs`` did not change, and its two figures show
 the spread of the mapping between runs.

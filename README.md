@@ -62,8 +62,8 @@ one run, and no run assembles the routed units (see the known issues). The
 block is not yet released, and the `ID` register keeps its pre-release value
 0x4E594C01. The read-threshold tracking engine is built and tested at its own
 top level, with its model, proofs, coverage, synthesis, mutants and gate-level
-runs. Its test list holds no known failure, and its first layout misses
-setup at the slow corner (see the known issues).
+runs. Its test list holds no known failure, and its layout misses setup at
+the slow corner (see the known issues).
 
 ## Documents
 
@@ -281,10 +281,10 @@ measurement's own pages through the engine (`measure_pages`).
 | Formal proofs (job order, context atomicity against APB writes, lookup wait and latency) | 3 of 3 proofs and 3 cover runs pass | all proven | `make formal-trk` |
 | Mutants killed (30 drawn over the engine's units) | 30 killed (3 of them by tests added for them), 0 waived, 0 equivalent | all but at most two waived | `make mutants MUTANT_JOBS=4` at commit `a5f1337` (1,258 s of wall time and 4,250 s of CPU time for both blocks) |
 | Engine share of `make mutants` with 8 jobs, from an empty object cache, beside a layout (commit `4f249ce`) | 402 s of wall time, 873 s of CPU time, 30 of 30 killed | | `make mutants-trk MUTANT_JOBS=8` |
-| Synthesis at 2,604 ps under the current constraints, worst setup slack WC and BC (commit `521fe43`) | +166.0 ps (`s_axis_tdata` to a popcount group sum flop), +760.4 ps | at least 0 | `make synth-trk` |
-| Cells after synthesis (commit `521fe43`) | 38,174 in the cell check (38,172 in the timing summary) | under 40,000 | `make synth-trk` |
-| Layout of the whole engine, commit `6d61e4a`, current constraints: cells, area, setup WC and BC, hold WC and BC, reset assertion to the outputs at WC, unrouted nets, DRC | 40,715 cells (2 fakeregfile_128x64), 5,988.6 um2, -124.5, +484.9, +66.5, +18.6 ps, +43.1 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-trk` (fails) |
-| Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 25 runs of `dv/trk/gls/gls.list` with port checks against the model (commit `c270568`, netlist of `521fe43`) | Icarus passes, 25 of 25 pass (3,696 records, 178,848 lookups, 402,905 cycles) | all pass | `make gls-trk` |
+| Synthesis at 2,604 ps under the current constraints, worst setup slack WC and BC (commit `db0a4aa`) | +153.4 ps (`paddr` to a job queue entry), +754.9 ps | at least 0 | `make synth-trk` |
+| Cells after synthesis (commit `db0a4aa`) | 39,565 in the cell check (39,563 in the timing summary) | under 40,000 | `make synth-trk` |
+| Layout of the whole engine, commit `7dd37eb`, current constraints: cells, area, setup WC and BC, hold WC and BC, reset assertion to the outputs at WC, unrouted nets, DRC | 41,901 cells (2 fakeregfile_128x64), 6,144.8 um2, -94.9, +497.1, +63.2, +21.1 ps, +88.0 ps, 0, 0 | no negative slack, 0, 0 | `make pnr-trk` (fails) |
+| Netlist in Icarus from unknown values (reset, registers, a context and one hard-read job), and under the engine's testbench in Verilator, the 40 runs of `dv/trk/gls/gls.list` with port checks against the model (commit `52ec1d8`, netlist of `db0a4aa`) | Icarus passes, 40 of 40 pass (7,022 records, 374,029 lookups, 775,268 cycles) | all pass | `make gls-trk` |
 
 ## Known issues
 
@@ -308,12 +308,12 @@ fails, or a weakness found in review, with its reason.
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
-| Tracking engine layout misses setup at WC | The first layout of the engine, `make pnr-trk` on commit `6d61e4a`, whose engine sources, constraints and flow are the current ones, routed with no unrouted net or DRC violation but fails its check with -124.5 ps of setup slack at WC (+484.9 ps at BC). The worst path runs from `s_axis_tdata[92]` through 8 hold buffers (about 224 ps at WC) into a popcount flop of the input unit, and four paths from `paddr[6]` miss by 55.0 ps to 5.4 ps. The repairs after the clock tree timed the ports against the estimate of 150 ps at both corners, while the tree reaches the flops from 246 ps to 294 ps at WC, so input hold at WC looked about 100 ps short and hold repair put 2,382 buffers on 1,122 endpoints, and input setup at WC looked 120 ps better than the routed check finds it. A larger estimate would pad every output for hold at BC instead, which has +18.6 ps at 150 ps. A mend needs a latency of the port clock for each corner in the repair steps, which read one constraint file for both, and it has not been tried. One attempt was made. Synthesis counts 38,174 cells (commit `521fe43`), under the 40,000 that a whole layout may take. Nylon-LDPC Implementation on ASAP7, section 6.3, gives the figures. |
+| Tracking engine layout misses setup at WC | The layout of the engine, `make pnr-trk` on commit `7dd37eb`, whose engine sources, constraints and flow are the current ones, routed with no unrouted net or DRC violation but fails its check with -94.9 ps of setup slack at WC (+497.1 ps at BC). The worst path runs from `s_axis_tdata[92]` through 6 hold buffers and an input buffer (about 214 ps at WC) into a popcount flop of the input unit, and paths from `paddr[5]` and `psel` miss by 0.6 ps and 0.5 ps. The repairs after the clock tree timed the ports against the estimate of 150 ps at both corners, while the tree reaches the flops from 254 ps to 287 ps at WC, so input hold at WC looked about 100 ps short and hold repair put 2,263 buffers on 1,089 endpoints, and input setup at WC looked 120 ps better than the routed check finds it. A larger estimate would pad every output for hold at BC instead, which has +21.1 ps at 150 ps. A mend needs a latency of the port clock for each corner in the repair steps, which read one constraint file for both, and it has not been tried. Synthesis counts 39,565 cells (commit `db0a4aa`), under the 40,000 that a whole layout may take. Nylon-LDPC Implementation on ASAP7, section 6.3, gives the figures. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
-| Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes on commit `c270568`. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `reset` and `parity` cannot run on a netlist. Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of commit `521fe43` (38,174 cells), whose engine sources are the same. |
+| Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes on commit `52ec1d8`. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `one_beat_offer`, `reset` and `parity` cannot run on a netlist, because they read internal signals, judge aborts or inject faults (Nylon-LDPC Read-Threshold Tracking Engine Verification, section 3.6, lists them). Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of commit `db0a4aa` (39,565 cells), whose engine sources are the same. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with +771.6 ps of setup slack at WC under the current constraints, to the forwarding register of the context unit, after `make synth-trk` on `521fe43`). |
-| Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its first layout (`make pnr-trk` on `6d61e4a`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +43.1 ps at WC and +484.9 ps at BC. |
+| Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its layout (`make pnr-trk` on `7dd37eb`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +88.0 ps at WC and +497.1 ps at BC. |
 | Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the nine routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The eight decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
 | Engine input timing while jobs wait for room not exercised | Every cycle that the estimator waits for completion queue room or for its context read adds to its work on a page. The interface specification, section 5.3, and the microarchitecture specification, section 4.4, derive that a run of frames of at least 16 columns that starts with no page waiting loses no cycle while each job waits at most 12 such cycles, and that after shorter frames such waits can cost up to 15 cycles between two frames of the run. Both figures are derived, not run, because `throughput_mix`, `throughput`, `long_after_short` and `throughput_short` keep room in the completion queue, and no test lets the queue fill while it measures the input timing. |
