@@ -393,6 +393,7 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``gain_sweep``
 Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
                                                      ``abort_traffic``
+Not run, reads the record push                       ``page_release``
 Not run, reads the table's write port                ``write_sweep``, ``reset``
 Not run, reads the frame event and record push       ``meet_sweep``
 Not run, injects faults                              ``parity``
@@ -561,6 +562,13 @@ Test                  Checks                                                    
                       pop until 8 records wait, alone or with a job of another tag
                       after each use, ``QUEUE_STATUS`` with the records waiting, then
                       every record popped in order
+``page_release``      Two three-plane jobs of one column ahead of a frame cut short and
+                      a complete frame of 16 columns, both of jobs of at least 16
+                      columns, for every pair of plane counts, with no lookup and the
+                      completion queue never full. A cut-short record is pushed at most
+                      3 cycles after the record before it, and a complete one within its
+                      estimator's cycles per job (12, 36 or 43), whenever its TLAST beat
+                      came at least 3 cycles before the push before it
 ====================  ==================================================================  ======
 
 Every test also checks every lookup response, every context write of the
