@@ -407,10 +407,11 @@ without a frame.
 frame is being counted or discarded. Between frames it is high while a job is
 offered and the engine can take a new page, and low while no job is offered or
 the offered job is aborted. A page waits for the estimator from the TLAST beat
-of its frame until the estimator takes it. The frame of a job of at least 16
-columns is taken while at most two pages wait. The frame of a shorter job is
-taken while no page waits, or while one waits and the estimator is ready for
-it. The estimator's cycles per job are given in the Tracking Engine Algorithm
+of its frame until the estimator takes it, and the estimator holds a taken
+page for 2, 6 and 14 cycles (1, 2 and 3 planes) or until its record is pushed,
+if that comes first. The frame of a job of at least 16 columns is taken while
+at most two pages wait or are held. The frame of a shorter job is taken while
+no page waits, or while one waits and the estimator is ready for it. The estimator's cycles per job are given in the Tracking Engine Algorithm
 Specification, so shorter frames can see ``s_axis_tready`` low for up to that
 many cycles per job ahead, and one cycle more. The extra cycle comes from the
 page handoff, because a page reaches the estimator 3 cycles after its TLAST

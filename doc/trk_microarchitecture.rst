@@ -109,17 +109,20 @@ Signal                          Width   Driver             Meaning
 ``hist_est_page_valid``         1       ``nyl_trk_hist``   A page waits
 ``hist_est_page``               struct  ``nyl_trk_hist``   ``nyl_trk_page_t``: job, flags and counts
 ``est_hist_page_ready``         1       ``nyl_trk_est``    The estimator takes the page when valid
-``est_hist_page_release``       1       ``nyl_trk_est``    The estimator no longer reads the taken page
+``est_hist_page_release``       1       ``nyl_trk_est``    The estimator no longer reads the taken page,
+                                                           combinational from ``regs_units_abort``
 ==============================  ======  =================  ==================================================
 
 ``hist_est_page`` is page slot 0 of ``nyl_trk_hist`` (section 4.2). The
 estimator copies the job fields, the flags and the counts of the hard level
 at the take. Its side unit reads the other level counts from
-``hist_est_page`` as it issues them, so slot 0 is held, unchanged and not
-offered, from the take to the release. The release comes with the last
-issue (2, 6 and 14 cycles after the take for 1, 2 and 3 planes), or with the
-record push when the page ends first. A release while no page is held has
-no effect.
+``hist_est_page`` as it issues them, so slot 0 is held, with its job fields
+and counts unchanged and not offered, from the take to the release. The
+release comes with the last issue (2, 6 and 14 cycles after the take for 1,
+2 and 3 planes), or in the cycle of the push decision, the cycle before the
+record push, when the page ends first. An abort ends the page in its own
+cycle, which makes the release combinational from ``regs_units_abort``. A
+release while no page is held has no effect.
 ``est_hist_page_ready`` must stay high until a page is taken, because
 ``nyl_trk_hist`` takes a short frame on it while a page waits (section 4.3).
 ``nyl_trk_hist`` sets the aborted flag of the waiting pages in the abort
@@ -320,7 +323,7 @@ is in the unit holds in every test.
 Every cycle that the estimator waits for completion queue room or for its
 context read grant adds to C. With up to 12 such cycles per job, C(k) stays at
 or below D(k) (36 + 12 = 48 for two planes), so W does not grow. From no page
-waiting W stays at or below 55, and no cycle is lost either. After shorter
+waiting W stays at or below 57, and no cycle is lost either. After shorter
 frames W can reach 108, and up to 108 + 2 - 95 = 15 cycles can be lost between
 one-plane frames of 16 columns. This case is derived, not run, because no test
 lets the completion queue fill while it measures the input timing.

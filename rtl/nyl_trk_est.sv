@@ -506,8 +506,8 @@ module nyl_trk_est
   // Outputs
   // ===========================================================================
 
-  // The slot is released at the last side issue, or at the push of a page
-  // that ends before its issue does
+  // The slot is released at the last side issue, or at the push decision of
+  // a page that ends first, which an abort makes combinational from APB
   assign est_hist_page_ready   = ready_q;
   assign est_hist_page_release = side_issue_end | push_d;
   assign est_regs_cpl_reserve  = reserve_q;

@@ -243,8 +243,8 @@ module nyl_trk_hist
   // ===========================================================================
 
   // A job's counts are complete DrainCycles after its end, when its last
-  // count has landed, and stay in the accumulators until they move to the
-  // a page slot. The next job's first count is issued with its plane 0
+  // count has landed, and stay in the accumulators until they move to a
+  // page slot. The next job's first count is issued with its plane 0
   // beat, at least 2 cycles after the end, and lands after that move.
   ended_job_t [ DrainDepth-1:0] ended_q;
   ended_job_t                   ended_head;
@@ -380,16 +380,11 @@ module nyl_trk_hist
   // Input ready
   // ===========================================================================
 
-  // A frame is taken while the pages in the unit, in the accumulators or in
-  // the slots, leave a slot for its own page by the time its first count
-  // lands. A frame of at least LongCols columns may find both slots taken,
-  // as it outlasts the estimator's work on a page. A shorter frame is taken
-  // while no page waits for the estimator, or while one waits for an idle
-  // estimator that keeps its ready up until it takes that page, because a
-  // short frame behind a busy estimator would see its record past the
-  // latency limit. The offer of a take cycle is the job just taken, so it
-  // never raises the ready, and the next offer counts as short. An aborted
-  // job has no counts and needs only a free ended entry.
+  // A frame's first count must not land before the accumulators have moved
+  // to a slot, which a frame of at least LongCols columns outlasts even with
+  // both slots taken. A shorter frame behind a busy estimator would miss the
+  // record latency limit. The offer of a take cycle is the job just taken, so
+  // it never raises the ready.
   logic              est_idle;
   logic              long_offer;
   logic [WaitW-1:0]  occupied_d;

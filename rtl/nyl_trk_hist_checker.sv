@@ -367,6 +367,15 @@ module nyl_trk_hist_checker
     hist_regs_offer_take |-> ended_count_q < 2'd2)
   else $error("job taken with no free ended entry");
 
+  // Pages in the unit
+  logic [HeldW-1:0] page_count;
+  logic [HeldW-1:0] occupied;
+  logic             page_free;
+
+  assign page_count = HeldW'(page_valid_q[0]) + HeldW'(page_valid_q[1]);
+  assign occupied   = held_count_q + HeldW'(page_held_q);
+  assign page_free  = page_held_q && est_hist_page_release;
+
   // A short frame finds no page ahead of it, or one with the estimator
   // ready, and a long frame at most two in the unit, held page included
   a_take_backlog :
@@ -380,14 +389,6 @@ module nyl_trk_hist_checker
   // ===========================================================================
   // Page slots
   // ===========================================================================
-
-  logic [HeldW-1:0] page_count;
-  logic [HeldW-1:0] occupied;
-  logic             page_free;
-
-  assign page_count = HeldW'(page_valid_q[0]) + HeldW'(page_valid_q[1]);
-  assign occupied   = held_count_q + HeldW'(page_held_q);
-  assign page_free  = page_held_q && est_hist_page_release;
 
   a_slots_packed :
   assert property (@(posedge clk) disable iff (!rst_n || !check_active_q)

@@ -16,8 +16,12 @@ lint-trk: lint-trk-verilator lint-trk-slang lint-trk-macros
 lint-trk-verilator: check-tools
 	verilator --lint-only -Wall --top-module nyl_trk_top -F rtl/nyl_trk.f
 
+# The second run adds the bound checkers, which only the simulation builds
+# read otherwise, and Verilator accepts a name used before its declaration
 lint-trk-slang: check-tools
 	slang --top nyl_trk_top -F rtl/nyl_trk.f --error-limit 50 -Wextra -Werror $(TRK_SLANG_WAIVERS)
+	slang --top nyl_trk_top -F rtl/nyl_trk.f -F rtl/nyl_trk_checkers.f --error-limit 50 -Wextra -Werror \
+	  $(TRK_SLANG_WAIVERS)
 
 # The macro variant of the memory wrappers, with the simulation models of
 # dv/macros standing in for the platform macros

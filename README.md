@@ -123,7 +123,7 @@ The make targets are listed in the table below.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds, and the same on the tracking engine (`make lint-trk`) |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, and on the macro variant of the memory wrappers in the default and reduced builds, and the same on the tracking engine, whose slang run also reads its bound checkers (`make lint-trk`) |
 | `make elab` | Yosys elaboration with latch, loop and driver checks, of every shipped build and of the tracking engine (`make elab-trk`) |
 | `make test` | Code table checks, model self-check, the layout report check's cases (`make test-flow-check`), unit tests of `nyl_cnu` and `nyl_sched`, and the top-level tests of `dv/tests/ci.list`, on builds that also record coverage, and the tracking engine's model self-check and the tests of `dv/trk/tests/trk.list` (`make test-trk`), also on builds that record coverage |
 | `make formal` | SymbiYosys proofs of job order, bank ownership, scheduler hazards and output framing, with cover runs, and the tracking engine's proofs (`make formal-trk`) |
