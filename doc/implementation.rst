@@ -1077,8 +1077,9 @@ Unit                  Flops  Largest registers
 ----------
 
 The engine is laid out whole by ``make pnr-trk``. The layout ran with four
-threads on commit ``7dd37eb``, whose engine sources, constraints and
-flow are the current ones, in a work folder outside the build folder
+threads on commit ``7dd37eb``, whose engine logic, constraints and flow
+are the current ones (later commits change only comments of its sources),
+in a work folder outside the build folder
 (``TRK_PNR_WORK``). Synthesis passed the cell count check (39,565 cells,
 section 6.2), and the design routed with no unrouted net and no DRC
 violation, but the check fails on setup at WC. The results are given in the

@@ -308,9 +308,9 @@ fails, or a weakness found in review, with its reason.
 | Initial syndrome walk waits for the other bank | The walk of a loaded codeword pauses while the other bank is being written, so with one-plane frames sent back to back a job's walk can wait for the whole next frame, up to 152 cycles, before the core may take it. This delays a job's entry into an idle core (at start-up, or after clean codewords), not the steady-state rate that `throughput` measures. |
 | The reference model admits smaller codes than the interface | The model decodes codes with degrees from 2 and from 1 block row, where `CODE_CFG` takes 4 to 40 and 4 to 20. Tests only load codes within the interface's ranges, and `code_limits` checks the refusals at the ports. |
 | Cross-die XOR parity rebuild engine not built | The second companion block is not part of this repository yet. |
-| Tracking engine layout misses setup at WC | The layout of the engine, `make pnr-trk` on commit `7dd37eb`, whose engine sources, constraints and flow are the current ones, routed with no unrouted net or DRC violation but fails its check with -94.9 ps of setup slack at WC (+497.1 ps at BC). The worst path runs from `s_axis_tdata[92]` through 6 hold buffers and an input buffer (about 214 ps at WC) into a popcount flop of the input unit, and paths from `paddr[5]` and `psel` miss by 0.6 ps and 0.5 ps. The repairs after the clock tree timed the ports against the estimate of 150 ps at both corners, while the tree reaches the flops from 254 ps to 287 ps at WC, so input hold at WC looked about 100 ps short and hold repair put 2,263 buffers on 1,089 endpoints, and input setup at WC looked 120 ps better than the routed check finds it. A larger estimate would pad every output for hold at BC instead, which has +21.1 ps at 150 ps. A mend needs a latency of the port clock for each corner in the repair steps, which read one constraint file for both, and it has not been tried. Synthesis counts 39,565 cells (commit `db0a4aa`), under the 40,000 that a whole layout may take. Nylon-LDPC Implementation on ASAP7, section 6.3, gives the figures. |
+| Tracking engine layout misses setup at WC | The layout of the engine, `make pnr-trk` on commit `7dd37eb`, whose engine logic, constraints and flow are the current ones (later commits change only comments of its sources), routed with no unrouted net or DRC violation but fails its check with -94.9 ps of setup slack at WC (+497.1 ps at BC). The worst path runs from `s_axis_tdata[92]` through 6 hold buffers and an input buffer (about 214 ps at WC) into a popcount flop of the input unit, and paths from `paddr[5]` and `psel` miss by 0.6 ps and 0.5 ps. The repairs after the clock tree timed the ports against the estimate of 150 ps at both corners, while the tree reaches the flops from 254 ps to 287 ps at WC, so input hold at WC looked about 100 ps short and hold repair put 2,263 buffers on 1,089 endpoints, and input setup at WC looked 120 ps better than the routed check finds it. A larger estimate would pad every output for hold at BC instead, which has +21.1 ps at 150 ps. A mend needs a latency of the port clock for each corner in the repair steps, which read one constraint file for both, and it has not been tried. Synthesis counts 39,565 cells (commit `db0a4aa`), under the 40,000 that a whole layout may take. Nylon-LDPC Implementation on ASAP7, section 6.3, gives the figures. |
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
-| Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes on commit `52ec1d8`. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `one_beat_offer`, `reset` and `parity` cannot run on a netlist, because they read internal signals, judge aborts or inject faults (Nylon-LDPC Read-Threshold Tracking Engine Verification, section 3.6, lists them). Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of commit `db0a4aa` (39,565 cells), whose engine sources are the same. |
+| Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes on commit `52ec1d8`. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `one_beat_offer`, `reset` and `parity` cannot run on a netlist, because they read internal signals, judge aborts or inject faults (Nylon-LDPC Read-Threshold Tracking Engine Verification, section 3.6, lists them). Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of commit `db0a4aa` (39,565 cells), whose engine logic is the current one. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
 | Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with +771.6 ps of setup slack at WC under the current constraints, to the forwarding register of the context unit, after `make synth-trk` on `521fe43`). |
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its layout (`make pnr-trk` on `7dd37eb`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +88.0 ps at WC and +497.1 ps at BC. |
