@@ -389,6 +389,7 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``one_column``, ``throughput``,
                                                      ``throughput_mix``,
                                                      ``throughput_short``, ``long_after_short``,
+                                                     ``long_after_cut``,
                                                      ``latency``, ``gain_sweep``,
                                                      ``measure_pages``, ``backpressure``,
                                                      ``offset_limits``, ``extreme_pages``,
@@ -493,6 +494,19 @@ Test                  Checks                                                    
                       frame is taken at one beat a cycle, at most two cycles are lost
                       between consecutive frames of 16 columns or more, and every record
                       matches the model and is pushed within 100 cycles of TLAST
+``long_after_cut``    One to three frames of one column of each plane count, a frame of
+                      a job of 16 to 40 columns of each plane count cut short on its
+                      first beat or on beat 1 to 7, so that its job ends
+                      ``INPUT_ERROR``, then six complete frames of 16 to 40 columns
+                      with random plane counts, each sequence from an idle engine with
+                      its first eight jobs submitted before the frames. Then 24 such
+                      sequences with short frames of 1 to 4 columns and mixed plane
+                      counts, and 12 in one stream. Every frame is taken at one beat a
+                      cycle, at most two cycles are lost between consecutive complete
+                      frames of 16 columns or more, and every record matches the model
+                      and is pushed within 100 cycles of TLAST. The cycles with
+                      ``s_axis_tready`` low between the cut-short frame and the first
+                      complete frame are reported
 ``latency``           Record at ``CPL_HEAD0`` at most 100 cycles after TLAST, with a
                       read set up exactly 100 cycles after TLAST when the record is
                       late, lookups in every cycle

@@ -224,6 +224,7 @@ package nyl_trk_tb_pkg;
   `include "nyl_trk_tb_tests_cover.svh"
   `include "nyl_trk_tb_tests_mutant.svh"
   `include "nyl_trk_tb_tests_probe.svh"
+  `include "nyl_trk_tb_tests_cut.svh"
   `include "nyl_trk_tb_run.svh"
 
 endpackage

@@ -9,7 +9,7 @@ function automatic bit port_test(string name);
   case (name)
     "smoke", "random_jobs", "back_to_back", "framing", "submit_refuse", "pop_empty",
     "no_context", "lookup_updates", "one_column", "throughput", "throughput_mix",
-    "throughput_short", "long_after_short", "latency", "gain_sweep", "measure_pages",
+    "throughput_short", "long_after_short", "long_after_cut", "latency", "gain_sweep", "measure_pages",
     "backpressure", "offset_limits", "extreme_pages", "extreme_levels", "tag_reuse":
     return 1'b1;
     default: return 1'b0;
@@ -46,6 +46,7 @@ task automatic run_test(nyl_trk_env env);
     "throughput_mix": test_throughput_mix(env);
     "throughput_short": test_throughput_short(env);
     "long_after_short": test_long_after_short(env);
+    "long_after_cut": test_long_after_cut(env);
     "latency":       test_latency(env);
     "gain_sweep":    test_gain_sweep(env);
     "meet_sweep":    test_meet_sweep(env);
