@@ -629,3 +629,16 @@ layout check, and the rule on reset is in both interface specifications.
        in the engine's microarchitecture specification, section 4.4.
      - ``long_after_short`` (one to three shorter frames ahead of six long
        ones); ``throughput_short``; ``a_long_frame_gap`` in every test
+   * - T13
+     - Two three-plane frames of one column, a frame of a 17-column job cut
+       short at its fifth beat, then frames of 16 columns of one and two
+       planes, back to back. The page of the cut frame takes a page slot
+       without counts, so the second long frame finds two pages waiting
+       behind the held three-plane page and waits 11 idle cycles for its
+       release.
+     - medium
+     - None yet. A mend would give pages without counts an entry of their
+       own, which the cell count under the layout limit does not leave
+       room for. The engine's interface specification, section 5.3, states
+       the loss, and it is a known issue.
+     - ``long_after_cut``, listed as known

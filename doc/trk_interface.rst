@@ -419,10 +419,16 @@ beat at the earliest, and a frame of one column and one plane lasts 2 beats.
 With frames of at least 16 columns sent back to back,
 ``s_axis_tready`` is high in the cycle after the TLAST beat of one frame, so no
 cycle is lost between them, for any mix of plane counts and after any
-shorter frames. When the run starts with no page waiting, this holds while
-each job waits at most 12 cycles for completion queue room and its context
-read. After shorter frames such waits can cost up to 15 cycles between two
-frames of the run.
+shorter frames that are complete. When the run starts with no page waiting,
+this holds while each job waits at most 12 cycles for completion queue room
+and its context read. After shorter frames such waits can cost up to 15
+cycles between two frames of the run.
+
+A frame cut short, of a job of at least 16 columns, between shorter frames
+and such a run is the exception. Its page takes a page slot without counts,
+so up to 11 cycles can be lost between the first two complete frames of the
+run behind it, and up to 23 when jobs wait 12 cycles each. The frame after
+the cut frame itself can wait up to 14 cycles.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.

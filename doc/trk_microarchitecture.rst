@@ -313,12 +313,19 @@ of the run is at least 4 + 32 + 32 - 1 = 67. A frame cut short on its first
 beat adds 3 cycles of work in 2 cycles, so a series of them raises W by one
 cycle per frame. W stays at or below 85 all the same, because at most two
 pages wait at a take and two three-plane pages never wait behind a current
-page of 43 cycles. The ``throughput_mix`` test sends every pair and triple of
-plane counts at 16 columns and longer frames in every order from an idle
-engine, and ``long_after_short`` and ``throughput_short`` send runs of them
-after one to five shorter frames. The ``nyl_trk_hist_checker`` assertion that
-``s_axis_tready`` follows such a TLAST beat whenever at most one earlier page
-is in the unit holds in every test.
+page of 43 cycles. These sums take every frame of the run as complete. A frame
+of a long job cut short right after the shorter frames lasts as little as 1
+beat and leaves a page without counts in a slot. The first complete frame is
+then taken only at the release of the page two before the cut frame, and the
+second waits for the release of the page just before it, which comes C cycles
+later, C being the estimator's work on the page between them. Up to 11 cycles
+are lost, C less D of the first complete frame (43 less 32), as
+``long_after_cut`` measures. The ``throughput_mix`` test sends every pair and
+triple of plane counts at 16 columns and longer frames in every order from an
+idle engine, and ``long_after_short`` and ``throughput_short`` send runs of
+them after one to five shorter frames. The ``nyl_trk_hist_checker`` assertion
+that ``s_axis_tready`` follows such a TLAST beat whenever at most one earlier
+page is in the unit holds in every test.
 
 Every cycle that the estimator waits for completion queue room or for its
 context read grant adds to C. With up to 12 such cycles per job, C(k) stays at

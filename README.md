@@ -62,8 +62,9 @@ one run, and no run assembles the routed units (see the known issues). The
 block is not yet released, and the `ID` register keeps its pre-release value
 0x4E594C01. The read-threshold tracking engine is built and tested at its own
 top level, with its model, proofs, coverage, synthesis, mutants and gate-level
-runs. Its test list holds no known failure, and its layout misses setup at
-the slow corner (see the known issues).
+runs. Its test list holds one known failure, `long_after_cut` in both
+configurations, and its layout misses setup at the slow corner (see the known
+issues).
 
 ## Documents
 
@@ -274,7 +275,8 @@ measurement's own pages through the engine (`measure_pages`).
 | Pages of all ones and all zeros at the optimum, hard and three-plane reads, contexts within 0.1 sigma on all 12 pages | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, three-plane reads | 100 % | 100 % | `make trk-measure` |
 | Pages of 90 % ones at the optimum, hard reads | 80 % (worst 0.165 sigma) | 100 % | `make trk-measure` |
-| Input cycles lost between back-to-back frames of 16 columns or more, for every mix of plane counts from an idle engine, and in runs that follow one to five shorter frames, at the start of the run and after each of its frames (worst of seeds 74, 75 and 201 to 216 of `throughput_short` and seeds 76 and 77 of `long_after_short`) | 0 | at most 2 | `make test-trk` (`throughput_mix`, `throughput`, `long_after_short` and `throughput_short`), and `make sim-run-trk TRK_CFG=default TEST=throughput_short SEED=n` for seeds 201 to 216 |
+| Input cycles lost between back-to-back frames of 16 columns or more, for every mix of plane counts from an idle engine, and in runs that follow one to five complete shorter frames, at the start of the run and after each of its frames (worst of seeds 74, 75 and 201 to 216 of `throughput_short` and seeds 76 and 77 of `long_after_short`) | 0 | at most 2 | `make test-trk` (`throughput_mix`, `throughput`, `long_after_short` and `throughput_short`), and `make sim-run-trk TRK_CFG=default TEST=throughput_short SEED=n` for seeds 201 to 216 |
+| Input cycles lost between the complete frames of 16 columns or more of a run that follows shorter frames and a frame of a long job cut short (worst of seeds 86 and 87 of `long_after_cut`, and 20 more seeds of each configuration) | 11 (fails, see the known issues) | at most 2 | `make test-trk` (`long_after_cut`, listed as known) |
 | Cycles with `s_axis_tready` low before a frame of fewer than 16 columns, worst of seeds 74, 75 and 201 to 216 of `throughput_short` | 44, with one three-plane job ahead | None set by the requirements. The interface specification, section 5.3, bounds it at the estimator's cycles per job ahead and one cycle more | `make sim-run-trk TRK_CFG=default TEST=throughput_short SEED=n` for each seed (`make test-trk` runs seeds 74 and 75) |
 | Record latency from the frame's TLAST beat, with room in the completion queue, `CPL_HEAD0` read every 4 cycles | at most 50 cycles | at most 100 | `make test-trk` (`latency`) |
 | Lookup latency, every lookup checked | 3 cycles | at most 3, fixed | `make test-trk` |
@@ -316,6 +318,7 @@ fails, or a weakness found in review, with its reason.
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its layout (`make pnr-trk` on `7dd37eb`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +88.0 ps at WC and +497.1 ps at BC. |
 | Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the nine routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The eight decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
+| Engine input loses cycles behind a frame cut short | A frame cut short (TLAST before the job's last beat, legal input that ends the job INPUT_ERROR) of a job of at least 16 columns, sent after shorter frames and ahead of a run of complete frames of 16 columns or more, misses the target of at most 2 idle cycles between frames of that run: `long_after_cut` measures up to 11 (for example two three-plane frames of one column, a one-plane frame of 17 columns cut at beat 4, then frames of 16 columns of one and two planes, which are 11 idle cycles apart). The page of the cut frame takes a page slot while carrying no counts, so the second long frame finds two pages waiting behind the held three-plane page and waits for its release. Jobs that wait for completion queue room or the context read can add up to 12 cycles each, which would raise the loss to 23 (derived, not run). Complete frames lose nothing. A mend would give such pages an entry of their own without counts, and the engine has 435 cells left under the 40,000 that a whole layout may take, so it has not been made. `long_after_cut` stays in the list as known in both configurations. |
 | Engine input timing while jobs wait for room not exercised | Every cycle that the estimator waits for completion queue room or for its context read adds to its work on a page. The interface specification, section 5.3, and the microarchitecture specification, section 4.4, derive that a run of frames of at least 16 columns that starts with no page waiting loses no cycle while each job waits at most 12 such cycles, and that after shorter frames such waits can cost up to 15 cycles between two frames of the run. Both figures are derived, not run, because `throughput_mix`, `throughput`, `long_after_short` and `throughput_short` keep room in the completion queue, and no test lets the queue fill while it measures the input timing. |
 | Clear arcs switched on from the flow's step input | `syn/platform.tcl` finds the step from the first argument of the flow's `load_design` in the call frames, and switches the clear arcs on from the placed design. A change of that procedure in the flow scripts would leave them off during repair, which the routed timing still catches. |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
