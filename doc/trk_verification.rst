@@ -260,6 +260,9 @@ Signal                                                  Use
 ``est_ctx_wr_word``                                     and the write check
 ``hist_regs_unknown``                                   Event cycle of ``UNKNOWN_FRAME``, for a
                                                         clear that meets it
+``hist_est_page_valid``, ``est_hist_page_ready``,       Page take and release cycles, for the
+``est_hist_page_release``                               pages waiting and the held page in
+                                                        ``page_slots`` and ``page_release``
 ``est_ctx_rd_valid``, ``ctx_est_rd_ready``,             Users of the table read port, for the
 ``regs_ctx_cmd_valid``, ``regs_ctx_cmd``,               ``lkp_ready`` rule and the read meets
 ``ctx_regs_cmd_done``
@@ -561,6 +564,36 @@ Test                  Checks                                                    
                       pop until 8 records wait, alone or with a job of another tag
                       after each use, ``QUEUE_STATUS`` with the records waiting, then
                       every record popped in order
+``page_slots``        Frames of 16 to 24 columns back to back while pages wait for the
+                      estimator and it holds page slot 0. They are sent behind 8
+                      waiting records, where three or four frames are taken before the
+                      first pop, and behind one to three three-plane frames of 1 to 3
+                      columns, with room for every record or a completion queue that
+                      fills. Other runs have a frame of one beat or with an early TLAST
+                      as the third or fourth, of a long or a short job, or a pop placed
+                      so that a three-plane page is taken within the 14 cycles before
+                      the TLAST beat of the fourth frame. The pages waiting and held are
+                      counted from the TLAST beats and the estimator's page takes and
+                      releases. Every frame is taken under the input ready rule
+                      (microarchitecture specification, section 4.3). A frame of at
+                      least 16 columns follows a TLAST beat with no lost cycle whenever
+                      the rule allows it, and never in the cycle after a one-beat frame.
+                      Every page but that of a frame cut short is released 2, 6 or 14
+                      cycles after its take, or at its record push when that comes
+                      first. Pages complete behind a held page with none and with one
+                      other waiting, and a frame of at least 16 columns meets two pages
+                      waiting behind a held page. Aborts are placed in each cycle around
+                      the take of the last frame let in, and every few cycles from the
+                      first beat of a three-plane job alone or of two three-plane frames
+                      of one column ahead of two long frames, so that they meet a held
+                      page, with slot 1 full and with the held job the only one
+                      outstanding. Two jobs follow each abort before any pop, and
+                      records are popped late and then one at a time
+``page_release``      Frames cut short and whole frames of 1 to 24 columns with every
+                      plane count, with room for every record, into a full completion
+                      queue or into one that fills behind them. Every page, also that
+                      of a frame cut short, is released 2, 6 or 14 cycles after its
+                      take, or at its record push when that comes first
 ====================  ==================================================================  ======
 
 Every test also checks every lookup response, every context write of the

@@ -146,6 +146,9 @@ module nyl_trk_tb;
       push_log.push_back(push);
     end
     if (!in_reset && u_dut.hist_regs_unknown) unknown_cycles.push_back(cycle);
+    if (!in_reset && u_dut.hist_est_page_valid && u_dut.est_hist_page_ready)
+      page_take_cycles.push_back(cycle);
+    if (!in_reset && u_dut.est_hist_page_release) page_release_cycles.push_back(cycle);
     if (!in_reset && u_dut.est_ctx_rd_valid && u_dut.ctx_est_rd_ready)
       grant_cycles.push_back(cycle);
     if (!in_reset && u_dut.regs_ctx_cmd_valid) command_cycles.push_back(cycle);

@@ -106,6 +106,10 @@ package nyl_trk_tb_pkg;
   write_log_t table_write_log[$];
   longint unsigned unknown_cycles[$];
 
+  // Page hand-overs to the estimator
+  longint unsigned page_take_cycles[$];
+  longint unsigned page_release_cycles[$];
+
   // Table read port and context command events
   longint unsigned grant_cycles[$];
   longint unsigned command_cycles[$];

@@ -66,6 +66,8 @@ task automatic run_test(nyl_trk_env env);
     "extreme_levels": test_extreme_levels(env);
     "abort_queued":  test_abort_queued(env);
     "tag_reuse":     test_tag_reuse(env);
+    "page_slots":    test_page_slots(env);
+    "page_release":  test_page_release(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;

@@ -895,3 +895,637 @@ task automatic test_wdata_held(nyl_trk_env env);
     env.check_errors();
   end
 endtask
+
+// =============================================================================
+// Page slots and the held page
+// =============================================================================
+
+// Cycles from a page take to its release, by plane count
+localparam int ReleaseCycles[4] = '{0, 2, 6, 14};
+
+// Jobs of one run in submit order and the frames sent for them
+class nyl_trk_slot_run;
+  int fillers;
+  int planes[$];
+  int cols[$];
+  // Beats sent, 0 for the whole frame
+  int lengths[$];
+  nyl_trk_tb_job items[$];
+  nyl_trk_frame frames[$];
+  // A cycle with no page in the unit and no frame in progress
+  longint unsigned start;
+  longint unsigned abort_cycle;
+  // Frames started before the first pop
+  int taken;
+
+  function void add(int job_planes, int job_cols, int length = 0);
+    planes.push_back(job_planes);
+    cols.push_back(job_cols);
+    lengths.push_back(length);
+  endfunction
+endclass
+
+class nyl_trk_slot_stats;
+  string name;
+  int runs;
+  int frames;
+  int two_waiting;
+  int boundaries;
+  int held_boundaries;
+  int one_beat_boundaries;
+  int ends_one_behind;
+  int ends_two_behind;
+  int releases;
+  int pushed_first;
+  int cut_pages;
+  int worst_lost;
+  int aborts;
+  int abort_hits;
+  int abort_held;
+  int abort_held_second;
+  int abort_alone;
+  int stale_frames;
+  // Release of a page whose frame was cut short judged
+  bit judge_cut;
+
+  function new(string group_name);
+    name = group_name;
+  endfunction
+endclass
+
+// Pages ended and not taken by the estimator after cycle at, counted from a
+// cycle in which none waits
+function automatic int pages_waiting(longint unsigned start, longint unsigned at);
+  int waiting;
+  waiting = 0;
+  foreach (tlast_cycles[index])
+  if (tlast_cycles[index] >= start && tlast_cycles[index] <= at) waiting++;
+  foreach (page_take_cycles[index])
+  if (page_take_cycles[index] >= start && page_take_cycles[index] <= at) waiting--;
+  return waiting;
+endfunction
+
+// Slot 0 held after cycle at, from the last take to the first release after it
+function automatic bit page_held(longint unsigned at);
+  longint unsigned take;
+  take = 0;
+  foreach (page_take_cycles[index])
+  if (page_take_cycles[index] <= at) take = page_take_cycles[index];
+  if (take == 0) return 1'b0;
+  foreach (page_release_cycles[index])
+  if (page_release_cycles[index] > take && page_release_cycles[index] <= at) return 1'b0;
+  return 1'b1;
+endfunction
+
+// TLAST cycle of a waiting page after cycle at, position 0 the oldest, or 0
+function automatic longint unsigned waiting_end(longint unsigned start, longint unsigned at,
+                                                int position);
+  int taken;
+  int ended;
+  taken = 0;
+  foreach (page_take_cycles[index])
+  if (page_take_cycles[index] >= start && page_take_cycles[index] <= at) taken++;
+  ended = 0;
+  foreach (tlast_cycles[index])
+  if (tlast_cycles[index] >= start && tlast_cycles[index] <= at) begin
+    if (ended == taken + position) return tlast_cycles[index];
+    ended++;
+  end
+  return 0;
+endfunction
+
+// A page sits in slot 1 after cycle at. Pages move into the slots in the
+// cycle their counts are complete, 2 cycles after TLAST, and the oldest
+// waiting page is in slot 0 unless the estimator holds it.
+function automatic bit second_slot_full(longint unsigned start, longint unsigned at);
+  longint unsigned ended;
+  ended = waiting_end(start, at, page_held(at) ? 0 : 1);
+  return ended != 0 && ended + 2 <= at;
+endfunction
+
+// Input ready rule between frames from the pages after the deciding cycle.
+// For a shorter job with one page waiting the estimator must also be ready,
+// which is not judged here.
+function automatic bit slot_ready(bit long_job, int waiting, bit held);
+  case (waiting)
+    0:       return 1'b1;
+    1:       return long_job || !held;
+    2:       return long_job && !held;
+    default: return 1'b0;
+  endcase
+endfunction
+
+function automatic nyl_trk_slot_run slot_long_run(int fillers, int jobs);
+  nyl_trk_slot_run run;
+  run = new();
+  run.fillers = fillers;
+  for (int index = 0; index < jobs; index++)
+    run.add($urandom_range(1, TrkMaxPlanes), ($urandom_range(1) == 0) ? LongFrameCols :
+            $urandom_range(LongFrameCols + 1, 24));
+  return run;
+endfunction
+
+// Fillers first, then every job submitted before the first frame, so that
+// each frame finds its job offered
+task automatic slot_start(nyl_trk_env env, nyl_trk_slot_run run, int sent);
+  nyl_trk_beat_t pages[$][$];
+  if (run.fillers != 0) fill_completions(env, 15, run.fillers);
+  run.start = cycle;
+  foreach (run.planes[index]) begin
+    nyl_trk_tb_job item;
+    nyl_trk_beat_t beats[$];
+    drifted_job(env, $urandom_range(0, 7), run.planes[index], run.cols[index],
+                env.random.uniform() * 6.0 - 3.0, $urandom_range(7) != 0, item, beats);
+    if (item == null) begin
+      fail($sformatf("%s: job %0d refused", env.test_name, index));
+      return;
+    end
+    if (run.lengths[index] != 0) beats = beats[0:run.lengths[index]-1];
+    run.items.push_back(item);
+    pages.push_back(beats);
+  end
+  for (int index = 0; index < sent; index++) begin
+    nyl_trk_frame frame;
+    nyl_trk_beat_t beats[$];
+    beats = pages[index];
+    frame = env.frame_for(run.items[index], beats);
+    frame.no_gaps = 1'b1;
+    env.source.push(frame);
+    run.frames.push_back(frame);
+  end
+endtask
+
+// Until no beat has been taken for 100 cycles
+task automatic slot_settle(nyl_trk_env env, nyl_trk_slot_run run);
+  longint unsigned beats;
+  do begin
+    beats = env.source.beats_accepted;
+    env.wait_cycles(100);
+  end while (env.source.beats_accepted != beats);
+  run.taken = 0;
+  foreach (run.frames[index]) if (run.frames[index].accepted != 0) run.taken++;
+endtask
+
+// The firmware pops late and then one record at a time with pauses, so the
+// completion queue fills again behind the first pops
+task automatic slot_release(nyl_trk_env env);
+  env.wait_cycles($urandom_range(0, 200));
+  repeat ($urandom_range(2, 6)) begin
+    env.pop_record_any();
+    env.wait_cycles($urandom_range(0, 80));
+  end
+  env.drain();
+endtask
+
+// Each page of a run without an abort is released 2, 6 or 14 cycles after
+// its take, or in the push cycle of its record when that comes first. The
+// page of a frame cut short is judged only where the stats ask for it.
+function automatic void slot_check_releases(string label, nyl_trk_slot_run run,
+                                            nyl_trk_slot_stats stats);
+  longint unsigned takes[$];
+  foreach (page_take_cycles[index])
+  if (page_take_cycles[index] >= run.start && takes.size() < run.frames.size())
+    takes.push_back(page_take_cycles[index]);
+  if (takes.size() != run.frames.size()) begin
+    fail($sformatf("%s: %0d page takes for %0d frames", label, takes.size(),
+                   run.frames.size()));
+    return;
+  end
+  foreach (takes[page]) begin
+    nyl_trk_tb_job item;
+    longint unsigned expected;
+    longint unsigned push;
+    longint unsigned released;
+    item = run.items[page];
+    expected = takes[page] + longint'(ReleaseCycles[item.job.planes]);
+    push = 0;
+    foreach (push_log[index])
+    if (push == 0 && push_log[index].tag == item.job.tag && push_log[index].cycle > takes[page])
+      push = push_log[index].cycle;
+    if (item.page.input_error) begin
+      stats.cut_pages++;
+      if (!stats.judge_cut) continue;
+    end
+    if (push != 0 && push < expected) begin
+      stats.pushed_first++;
+      expected = push;
+    end
+    released = 0;
+    foreach (page_release_cycles[index])
+    if (released == 0 && page_release_cycles[index] > takes[page])
+      released = page_release_cycles[index];
+    stats.releases++;
+    if (released != expected)
+      fail($sformatf("%s: page of tag %0d (%0d planes%s) taken in cycle %0d, released in cycle %0d, expected %0d, record pushed in cycle %0d",
+                     label, item.job.tag, item.job.planes,
+                     item.page.input_error ? ", cut short" : "", takes[page], released, expected,
+                     push));
+  end
+endfunction
+
+// Each frame is taken under the ready rule as decided in the cycle before
+// its first beat. A frame of at least 16 columns after a TLAST beat is taken
+// in the next cycle exactly when the rule allows it then, and never after a
+// one-beat frame, whose own take cycle is the deciding one.
+function automatic void slot_judge(string label, nyl_trk_slot_run run,
+                                   nyl_trk_slot_stats stats, bit room);
+  stats.runs++;
+  if (run.abort_cycle == 0) slot_check_releases(label, run, stats);
+  foreach (run.frames[index]) begin
+    nyl_trk_frame frame;
+    nyl_trk_frame previous;
+    longint unsigned decided;
+    longint unsigned complete;
+    bit long_job;
+    bit held;
+    int waiting;
+    int lost;
+
+    frame = run.frames[index];
+    if (frame.accepted == 0) continue;
+    if (run.abort_cycle != 0 && frame.first_cycle >= run.abort_cycle) continue;
+    long_job = run.items[index].job.cols >= LongFrameCols;
+
+    // Take
+    decided = frame.first_cycle - 1;
+    waiting = pages_waiting(run.start, decided);
+    held = page_held(decided);
+    stats.frames++;
+    if (long_job && waiting == 2) stats.two_waiting++;
+    if (!slot_ready(long_job, waiting, held))
+      fail($sformatf("%s: frame of tag %0d (%0d columns) taken in cycle %0d with %0d pages waiting%s",
+                     label, run.items[index].job.tag, run.items[index].job.cols,
+                     frame.first_cycle, waiting, held ? " and one held" : ""));
+    if (run.abort_cycle == 0 && frame.last_cycle - frame.first_cycle + 1 != frame.beats.size())
+      fail($sformatf("%s: frame of tag %0d took %0d cycles for %0d beats", label,
+                     run.items[index].job.tag, frame.last_cycle - frame.first_cycle + 1,
+                     frame.beats.size()));
+
+    // Counts complete while slot 0 is held
+    complete = frame.last_cycle + 2;
+    if (frame.done && (run.abort_cycle == 0 || complete < run.abort_cycle) && page_held(complete))
+    begin
+      waiting = pages_waiting(run.start, complete);
+      if (waiting == 1) stats.ends_one_behind++;
+      if (waiting == 2) stats.ends_two_behind++;
+    end
+
+    // Boundary after the frame before
+    if (index == 0 || !long_job) continue;
+    previous = run.frames[index-1];
+    if (!previous.done) continue;
+    if (run.abort_cycle != 0 && previous.last_cycle + 1 >= run.abort_cycle) continue;
+    lost = int'(frame.first_cycle - previous.last_cycle) - 1;
+    if (previous.beats.size() == 1) begin
+      stats.one_beat_boundaries++;
+      if (lost == 0)
+        fail($sformatf("%s: frame of tag %0d taken in the cycle after the one-beat frame of tag %0d",
+                       label, run.items[index].job.tag, run.items[index-1].job.tag));
+      continue;
+    end
+    waiting = pages_waiting(run.start, previous.last_cycle);
+    held = page_held(previous.last_cycle);
+    stats.boundaries++;
+    if (waiting == 2 && held) stats.held_boundaries++;
+    if (slot_ready(1'b1, waiting, held) && lost != 0)
+      fail($sformatf("%s: frame of tag %0d lost %0d cycles after the TLAST of tag %0d in cycle %0d with %0d pages waiting%s",
+                     label, run.items[index].job.tag, lost, run.items[index-1].job.tag,
+                     previous.last_cycle, waiting, held ? " and one held" : " and none held"));
+    if (room && run.items[index-1].job.cols >= LongFrameCols) begin
+      if (lost > stats.worst_lost) stats.worst_lost = lost;
+      if (lost > MaxBoundaryLoss)
+        fail($sformatf("%s: %0d cycles lost between frames of tags %0d and %0d with room for every record, limit %0d",
+                       label, lost, run.items[index-1].job.tag, run.items[index].job.tag,
+                       MaxBoundaryLoss));
+    end
+  end
+endfunction
+
+// Eight records wait, so no record can be pushed and the frames stop once
+// two pages wait behind a held one or three wait. The first three frames of
+// jobs of at least 16 columns are always taken, and no more than four frames
+// in all.
+task automatic slot_stalled(nyl_trk_env env, string label, nyl_trk_slot_run run,
+                            nyl_trk_slot_stats stats);
+  slot_start(env, run, run.planes.size());
+  slot_settle(env, run);
+  if (run.fillers == TrkCplDepth) begin
+    bit first_long;
+    first_long = 1'b1;
+    for (int index = 0; index < 3; index++)
+      if (run.cols[index] < LongFrameCols) first_long = 1'b0;
+    if (run.taken > 4 || (first_long && run.taken < 3))
+      fail($sformatf("%s: %0d frames taken with the completion queue full", label, run.taken));
+  end
+  slot_release(env);
+  slot_judge(label, run, stats, 1'b0);
+endtask
+
+// An abort placed from the first beat of the first frame, with the frames
+// of all jobs or of those that the stall lets in sent. Two new jobs follow
+// before any record is popped. A frame left unstarted belongs to a job that
+// was taken without it, so it is dropped from the source rather than left to
+// be discarded for its tag, which abort_resubmit covers.
+task automatic slot_abort_case(nyl_trk_env env, nyl_trk_slot_run run, int sent, int offset,
+                               nyl_trk_slot_stats stats);
+  longint unsigned decided;
+  bit counting;
+  bit held;
+  slot_start(env, run, sent);
+  while (run.frames[0].accepted == 0) @(posedge env.ctrl.clk);
+  run.abort_cycle = run.frames[0].first_cycle + longint'(offset);
+  env.abort(run.abort_cycle);
+  if (env.apb.access_cycle != run.abort_cycle)
+    fail($sformatf("abort in cycle %0d, placed for cycle %0d", env.apb.access_cycle,
+                   run.abort_cycle));
+
+  // Frame in progress finishes, unstarted frames are dropped
+  env.wait_cycles(4);
+  while (!env.source.idle() && env.source.frames[0].accepted != 0) @(posedge env.ctrl.clk);
+  if (!env.source.idle()) begin
+    stats.stale_frames += env.source.frames.size();
+    env.source.flush();
+  end
+
+  // Jobs behind the aborted pages
+  for (int index = run.planes.size(); index < TrkJobDepth && index < run.planes.size() + 2;
+       index++) begin
+    nyl_trk_tb_job item;
+    nyl_trk_beat_t beats[$];
+    drifted_job(env, $urandom_range(0, 7), $urandom_range(1, TrkMaxPlanes),
+                ($urandom_range(1) == 0) ? $urandom_range(1, 8) : $urandom_range(16, 24),
+                env.random.uniform() * 6.0 - 3.0, 1'b1, item, beats);
+    if (item == null) fail("job after the abort refused");
+    else env.send(item, beats);
+  end
+  slot_release(env);
+
+  // State of the unit in the abort cycle
+  decided = run.abort_cycle - 1;
+  counting = 1'b0;
+  foreach (run.frames[index])
+  if (run.frames[index].accepted != 0 && run.frames[index].first_cycle <= run.abort_cycle &&
+      (!run.frames[index].done || run.frames[index].last_cycle >= run.abort_cycle))
+    counting = 1'b1;
+  held = page_held(decided);
+  stats.aborts++;
+  if (counting && pages_waiting(run.start, decided) >= 2) stats.abort_hits++;
+  if (held) stats.abort_held++;
+  if (held && second_slot_full(run.start, decided)) stats.abort_held_second++;
+  if (held && run.fillers == 0 && run.planes.size() == 1) stats.abort_alone++;
+  slot_judge("abort", run, stats, 1'b0);
+  for (int ctx = 0; ctx < 8; ctx++) env.check_context(ctx);
+  env.check_errors();
+endtask
+
+function automatic void slot_report(nyl_trk_slot_stats stats);
+  note($sformatf("%s: %0d runs, %0d frames, %0d taken with two pages waiting, %0d boundaries judged, %0d with two waiting behind a held page, %0d after a one-beat frame, worst %0d cycles lost with room",
+                 stats.name, stats.runs, stats.frames, stats.two_waiting, stats.boundaries,
+                 stats.held_boundaries, stats.one_beat_boundaries, stats.worst_lost));
+  note($sformatf("%s: %0d pages complete behind a held page alone, %0d with another waiting, %0d releases checked, %0d at the record push, %0d pages of frames cut short%s",
+                 stats.name, stats.ends_one_behind, stats.ends_two_behind, stats.releases,
+                 stats.pushed_first, stats.cut_pages, stats.judge_cut ? "" : " not judged"));
+  if (stats.aborts != 0)
+    note($sformatf("%s: %0d aborts, %0d with two pages waiting and a frame counted, %0d with a page held, %0d of them with slot 1 full, %0d with the held job alone, %0d unstarted frames dropped",
+                   stats.name, stats.aborts, stats.abort_hits, stats.abort_held,
+                   stats.abort_held_second, stats.abort_alone, stats.stale_frames));
+endfunction
+
+// Frames of jobs of at least 16 columns sent back to back while pages wait
+// for the estimator and it holds slot 0: into a full completion queue,
+// behind three-plane short frames, with frames that end on their first beat
+// or early, behind a timed pop, and around aborts. Every record is compared
+// with the model.
+task automatic test_page_slots(nyl_trk_env env);
+  nyl_trk_slot_stats stalled;
+  nyl_trk_slot_stats behind;
+  nyl_trk_slot_stats framing;
+  nyl_trk_slot_stats timed;
+  nyl_trk_slot_stats aborted;
+  nyl_trk_slot_stats held;
+  nyl_trk_slot_stats groups[$];
+  int ends_one_behind;
+  int ends_two_behind;
+  int held_boundaries;
+  int lead;
+
+  init_contexts(env, 0, 7);
+  init_contexts(env, 15, 15);
+  lookups_on(30, 0, 7);
+  env.source.gap_percent = 0;
+  stalled = new("full completion queue");
+  behind = new("behind three-plane short frames");
+  framing = new("one-beat and early TLAST frames");
+  timed = new("timed pop");
+  aborted = new("abort around the last take");
+  held = new("abort while a page is held");
+
+  // Long frames into a full completion queue, or one that fills behind the
+  // first frames
+  for (int round = 0; round < env.count(6); round++) begin
+    nyl_trk_slot_run run;
+    run = slot_long_run((round < 4) ? TrkCplDepth : TrkCplDepth - 1 - round % 2,
+                        $urandom_range(5, TrkJobDepth));
+    slot_stalled(env, "stalled", run, stalled);
+  end
+
+  // Short three-plane frames ahead, with room for every record or into a
+  // completion queue that fills behind them
+  for (int round = 0; round < env.count(8); round++) begin
+    nyl_trk_slot_run run;
+    int shorts;
+    shorts = $urandom_range(1, 3);
+    run = new();
+    run.fillers = (round % 2 == 0) ? 0 : TrkCplDepth - shorts - 1;
+    for (int index = 0; index < shorts; index++) run.add(TrkMaxPlanes, $urandom_range(1, 3));
+    run.add(1, LongFrameCols);
+    while (run.planes.size() < TrkJobDepth)
+      run.add($urandom_range(1, TrkMaxPlanes), ($urandom_range(1) == 0) ? LongFrameCols :
+              $urandom_range(LongFrameCols + 1, 24));
+    slot_start(env, run, run.planes.size());
+    slot_settle(env, run);
+    slot_release(env);
+    slot_judge("behind", run, behind, run.fillers == 0);
+  end
+
+  // A one-beat or early TLAST frame as the third or fourth, of a job of at
+  // least 16 columns or of a shorter job
+  for (int round = 0; round < env.count(8); round++) begin
+    nyl_trk_slot_run run;
+    int place;
+    int cols;
+    int planes;
+    place = 2 + (round / 4) % 2;
+    run = slot_long_run(TrkCplDepth, place);
+    cols = (round % 4 < 2) ? $urandom_range(LongFrameCols, 24) : $urandom_range(1, 15);
+    planes = $urandom_range(1, TrkMaxPlanes);
+    run.add(planes, cols, (round % 2 == 0) ? 1 : $urandom_range(2, cols * (1 + planes) - 1));
+    while (run.planes.size() < 6)
+      run.add($urandom_range(1, TrkMaxPlanes), $urandom_range(LongFrameCols, 24));
+    slot_stalled(env, "framing", run, framing);
+  end
+
+  // With the completion queue full, one pop lets the estimator finish a
+  // one-plane page and take the three-plane page behind it. The pop is
+  // placed so that this take falls within the 14 cycles before the TLAST
+  // beat of the fourth frame, so the fifth frame meets two pages waiting
+  // behind the held one. The pop's lead is measured in each round for the
+  // next.
+  lead = 16;
+  for (int round = 0; round < env.count(8); round++) begin
+    nyl_trk_slot_run run;
+    longint unsigned tlast;
+    longint unsigned at;
+    bit popped;
+    nyl_trk_cpl_t got;
+    run = new();
+    run.fillers = TrkCplDepth;
+    run.add(1, LongFrameCols);
+    run.add(TrkMaxPlanes, $urandom_range(LongFrameCols, 24));
+    repeat (4) run.add($urandom_range(1, TrkMaxPlanes), $urandom_range(LongFrameCols, 24));
+    slot_start(env, run, run.planes.size());
+    while (run.frames[2].accepted == 0) @(posedge env.ctrl.clk);
+    tlast = run.frames[2].first_cycle + longint'(run.frames[2].beats.size() +
+                                                 run.frames[3].beats.size()) - 1;
+    at = tlast - longint'(lead + (round * 5) % 12);
+    env.pop_record(popped, got, at);
+    if (!popped) fail("timed pop found the completion queue empty");
+    slot_settle(env, run);
+    foreach (page_take_cycles[index])
+    if (page_take_cycles[index] > at) begin
+      lead = int'(page_take_cycles[index] - at);
+      break;
+    end
+    slot_release(env);
+    slot_judge("timed pop", run, timed, 1'b0);
+  end
+
+  // Abort sweeps around the take of the last frame that the stall lets in,
+  // placed from a run without an abort
+  for (int sweep = 0; sweep < env.count(4); sweep++) begin
+    nyl_trk_slot_run probe;
+    int offsets[$];
+    int last;
+    longint unsigned first;
+    longint unsigned tlast_before;
+    longint unsigned last_first;
+    longint unsigned last_tlast;
+
+    probe = slot_long_run((sweep % 2 == 0) ? TrkCplDepth : TrkCplDepth - 1, 6);
+    slot_stalled(env, "abort probe", probe, stalled);
+    last = probe.taken - 1;
+    if (last < 1 || !probe.frames[last].done) begin
+      fail($sformatf("abort probe: %0d frames taken", probe.taken));
+      continue;
+    end
+    first = probe.frames[0].first_cycle;
+    tlast_before = probe.frames[last-1].last_cycle - first;
+    last_first = probe.frames[last].first_cycle - first;
+    last_tlast = probe.frames[last].last_cycle - first;
+    for (int shift = -3; shift <= 1; shift++) offsets.push_back(int'(tlast_before) + shift);
+    for (int shift = 0; shift <= 3; shift++)
+      if (last_first + shift > tlast_before + 1) offsets.push_back(int'(last_first) + shift);
+    offsets.push_back(int'((last_first + last_tlast) / 2));
+    for (int shift = -2; shift <= 4; shift++) offsets.push_back(int'(last_tlast) + shift);
+
+    foreach (offsets[index]) begin
+      nyl_trk_slot_run run;
+      run = new();
+      run.fillers = probe.fillers;
+      foreach (probe.planes[job]) run.add(probe.planes[job], probe.cols[job]);
+      slot_abort_case(env, run, (index % 2 == 0) ? probe.taken : run.planes.size(),
+                      offsets[index], aborted);
+    end
+  end
+
+  // Abort in every few cycles from the first frame to well past the last
+  // release of the pages ahead: a three-plane job alone, held for 14 cycles
+  // with nothing behind it, or two three-plane frames of one column ahead of
+  // two frames of at least 16 columns, so that slot 1 fills behind each
+  // held page
+  for (int sweep = 0; sweep < env.count(4); sweep++) begin
+    bit alone;
+    int span;
+    int cols[$];
+    int planes[$];
+    alone = sweep % 2 == 0;
+    cols.delete();
+    planes.delete();
+    if (alone) begin
+      cols.push_back($urandom_range(1, 3));
+      planes.push_back(TrkMaxPlanes);
+      span = 4 * cols[0] + 20;
+    end else begin
+      cols = '{1, 1, $urandom_range(LongFrameCols, 20), $urandom_range(LongFrameCols, 20)};
+      planes = '{TrkMaxPlanes, TrkMaxPlanes, $urandom_range(1, TrkMaxPlanes),
+                 $urandom_range(1, TrkMaxPlanes)};
+      span = 110;
+    end
+    for (int offset = 4; offset <= span; offset += alone ? 1 : $urandom_range(1, 4)) begin
+      nyl_trk_slot_run run;
+      run = new();
+      run.fillers = 0;
+      foreach (cols[job]) run.add(planes[job], cols[job]);
+      slot_abort_case(env, run, run.planes.size(), offset, held);
+    end
+  end
+
+  groups = '{stalled, behind, framing, timed, aborted, held};
+  ends_one_behind = 0;
+  ends_two_behind = 0;
+  held_boundaries = 0;
+  foreach (groups[index]) begin
+    slot_report(groups[index]);
+    ends_one_behind += groups[index].ends_one_behind;
+    ends_two_behind += groups[index].ends_two_behind;
+    held_boundaries += groups[index].held_boundaries;
+  end
+  for (int index = 0; index < 4; index++)
+    if (groups[index].two_waiting == 0)
+      fail($sformatf("%s: no frame was taken with two pages waiting", groups[index].name));
+  if (ends_one_behind == 0) fail("no page completed while a page was held and none waited");
+  if (ends_two_behind == 0) fail("no page completed while a page was held and another waited");
+  if (held_boundaries == 0)
+    fail("no frame of at least 16 columns met two pages waiting behind a held page");
+  if (aborted.abort_hits == 0)
+    fail("no abort came with two pages waiting and a frame being counted");
+  if (held.abort_held_second == 0) fail("no abort came while a page was held and slot 1 full");
+  if (held.abort_alone == 0) fail("no abort came while the only job's page was held");
+  env.check_errors();
+endtask
+
+// Frames cut short, with room for every record, into a full completion
+// queue, or into one that fills behind them. A page that ends before its
+// last issue is released at its record push, and otherwise 2, 6 or 14
+// cycles after its take.
+task automatic test_page_release(nyl_trk_env env);
+  nyl_trk_slot_stats cut;
+  init_contexts(env, 0, 7);
+  init_contexts(env, 15, 15);
+  lookups_on(30, 0, 7);
+  env.source.gap_percent = 0;
+  cut = new("frames cut short");
+  cut.judge_cut = 1'b1;
+  for (int round = 0; round < env.count(8); round++) begin
+    nyl_trk_slot_run run;
+    run = new();
+    run.fillers = (round % 3 == 0) ? 0 : (round % 3 == 1) ? TrkCplDepth : TrkCplDepth - 2;
+    for (int index = 0; index < 6; index++) begin
+      int planes;
+      int cols;
+      planes = $urandom_range(1, TrkMaxPlanes);
+      cols = $urandom_range(1, 24);
+      run.add(planes, cols, (index % 2 == round % 2) ? $urandom_range(1, cols * (1 + planes) - 1) :
+              0);
+    end
+    slot_start(env, run, run.planes.size());
+    slot_settle(env, run);
+    slot_release(env);
+    slot_judge("cut short", run, cut, 1'b0);
+  end
+  slot_report(cut);
+  if (cut.cut_pages == 0 || cut.pushed_first == 0)
+    fail($sformatf("%0d pages of frames cut short and %0d released at the record push",
+                   cut.cut_pages, cut.pushed_first));
+  env.check_errors();
+endtask
