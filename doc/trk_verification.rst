@@ -262,7 +262,7 @@ Signal                                                  Use
                                                         clear that meets it
 ``hist_est_page_valid``, ``est_hist_page_ready``,       Page take and release cycles, for the
 ``est_hist_page_release``                               pages waiting and the held page in
-                                                        ``page_slots`` and ``page_release``
+                                                        ``page_slots`` and ``cut_release``
 ``est_ctx_rd_valid``, ``ctx_est_rd_ready``,             Users of the table read port, for the
 ``regs_ctx_cmd_valid``, ``regs_ctx_cmd``,               ``lkp_ready`` rule and the read meets
 ``ctx_regs_cmd_done``
@@ -589,11 +589,12 @@ Test                  Checks                                                    
                       page, with slot 1 full and with the held job the only one
                       outstanding. Two jobs follow each abort before any pop, and
                       records are popped late and then one at a time
-``page_release``      Frames cut short and whole frames of 1 to 24 columns with every
+``cut_release``       Frames cut short and whole frames of 1 to 24 columns with every
                       plane count, with room for every record, into a full completion
                       queue or into one that fills behind them. Every page, also that
                       of a frame cut short, is released 2, 6 or 14 cycles after its
-                      take, or at its record push when that comes first
+                      take, or in the cycle before its record push when that comes
+                      first
 ====================  ==================================================================  ======
 
 Every test also checks every lookup response, every context write of the

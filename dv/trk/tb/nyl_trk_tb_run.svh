@@ -67,7 +67,7 @@ task automatic run_test(nyl_trk_env env);
     "abort_queued":  test_abort_queued(env);
     "tag_reuse":     test_tag_reuse(env);
     "page_slots":    test_page_slots(env);
-    "page_release":  test_page_release(env);
+    "cut_release":   test_cut_release(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;

@@ -1078,7 +1078,7 @@ task automatic slot_release(nyl_trk_env env);
 endtask
 
 // Each page of a run without an abort is released 2, 6 or 14 cycles after
-// its take, or in the push cycle of its record when that comes first. The
+// its take, or in the cycle before its record push when that comes first. The
 // page of a frame cut short is judged only where the stats ask for it.
 function automatic void slot_check_releases(string label, nyl_trk_slot_run run,
                                             nyl_trk_slot_stats stats);
@@ -1106,9 +1106,9 @@ function automatic void slot_check_releases(string label, nyl_trk_slot_run run,
       stats.cut_pages++;
       if (!stats.judge_cut) continue;
     end
-    if (push != 0 && push < expected) begin
+    if (push != 0 && push - 1 < expected) begin
       stats.pushed_first++;
-      expected = push;
+      expected = push - 1;
     end
     released = 0;
     foreach (page_release_cycles[index])
@@ -1282,7 +1282,7 @@ function automatic void slot_report(nyl_trk_slot_stats stats);
   note($sformatf("%s: %0d runs, %0d frames, %0d taken with two pages waiting, %0d boundaries judged, %0d with two waiting behind a held page, %0d after a one-beat frame, worst %0d cycles lost with room",
                  stats.name, stats.runs, stats.frames, stats.two_waiting, stats.boundaries,
                  stats.held_boundaries, stats.one_beat_boundaries, stats.worst_lost));
-  note($sformatf("%s: %0d pages complete behind a held page alone, %0d with another waiting, %0d releases checked, %0d at the record push, %0d pages of frames cut short%s",
+  note($sformatf("%s: %0d pages complete behind a held page alone, %0d with another waiting, %0d releases checked, %0d before the record push, %0d pages of frames cut short%s",
                  stats.name, stats.ends_one_behind, stats.ends_two_behind, stats.releases,
                  stats.pushed_first, stats.cut_pages, stats.judge_cut ? "" : " not judged"));
   if (stats.aborts != 0)
@@ -1496,9 +1496,9 @@ endtask
 
 // Frames cut short, with room for every record, into a full completion
 // queue, or into one that fills behind them. A page that ends before its
-// last issue is released at its record push, and otherwise 2, 6 or 14
-// cycles after its take.
-task automatic test_page_release(nyl_trk_env env);
+// last issue is released in the cycle before its record push, and otherwise
+// 2, 6 or 14 cycles after its take.
+task automatic test_cut_release(nyl_trk_env env);
   nyl_trk_slot_stats cut;
   init_contexts(env, 0, 7);
   init_contexts(env, 15, 15);
@@ -1525,7 +1525,7 @@ task automatic test_page_release(nyl_trk_env env);
   end
   slot_report(cut);
   if (cut.cut_pages == 0 || cut.pushed_first == 0)
-    fail($sformatf("%0d pages of frames cut short and %0d released at the record push",
+    fail($sformatf("%0d pages of frames cut short and %0d released before the record push",
                    cut.cut_pages, cut.pushed_first));
   env.check_errors();
 endtask

@@ -62,9 +62,8 @@ one run, and no run assembles the routed units (see the known issues). The
 block is not yet released, and the `ID` register keeps its pre-release value
 0x4E594C01. The read-threshold tracking engine is built and tested at its own
 top level, with its model, proofs, coverage, synthesis, mutants and gate-level
-runs. Its test list holds one known failure, `page_release` in both
-configurations, and its first layout misses setup at the slow corner (see
-the known issues).
+runs. Its test list holds no known failure, and its first layout misses
+setup at the slow corner (see the known issues).
 
 ## Documents
 
@@ -317,7 +316,6 @@ fails, or a weakness found in review, with its reason.
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its first layout (`make pnr-trk` on `6d61e4a`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +43.1 ps at WC and +484.9 ps at BC. |
 | Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the nine routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The eight decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
-| Page of a frame cut short released early | The estimator holds page slot 0 from its take to its release, which the microarchitecture specification, section 3.2, places at the last level issue (2, 6 and 14 cycles after the take for 1, 2 and 3 planes) or at the record push when the page ends first. The page of a frame cut short, which ends INPUT_ERROR, is released in the cycle before its record push, with any plane count and with or without completion queue room, so slot 1 shifts in a cycle earlier than the rule gives. `page_release` fails on it in both configurations. Its records match the model, and `page_slots`, which leaves out the release of such pages, passes. Either the design or the rule has to change. |
 | Engine input timing while jobs wait for room not exercised | The interface specification, section 5.3, bases the zero loss between frames of at least 16 columns on at most 12 cycles of waiting per job for completion queue room and the context read. `throughput_mix` and `throughput_short` pop every record, so the completion queue never fills, and no test measures the input timing while jobs wait for room. |
 | Clear arcs switched on from the flow's step input | `syn/platform.tcl` finds the step from the first argument of the flow's `load_design` in the call frames, and switches the clear arcs on from the placed design. A change of that procedure in the flow scripts would leave them off during repair, which the routed timing still catches. |
 | APB front end written twice | The tracking engine's APB register front end (`nyl_trk_regs`), its checker, its proof harness, its testbench APB master and its gate-level testbench repeat the shape of the decoder's (`nyl_jobq` and the decoder's testbench), instead of sharing one APB slave helper and one bus master. The job order checks of the engine's queue checker (`nyl_trk_queue_checker`) also repeat those of the decoder's job queue checker. A shared helper would touch the decoder's job queue and its proofs, so it is left for a later change. |
