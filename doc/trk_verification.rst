@@ -391,14 +391,21 @@ Run, with the checks above                           ``smoke``, ``random_jobs``,
                                                      ``no_context``, ``lookup_updates``,
                                                      ``one_column``, ``throughput``,
                                                      ``throughput_mix``,
-                                                     ``throughput_short``,
-                                                     ``long_after_short``, ``latency``,
-                                                     ``gain_sweep``
+                                                     ``throughput_short``, ``long_after_short``,
+                                                     ``latency``, ``gain_sweep``,
+                                                     ``measure_pages``, ``backpressure``,
+                                                     ``offset_limits``, ``extreme_pages``,
+                                                     ``extreme_levels``, ``tag_reuse``
 Not run, reads the record push and context write     ``abort_sweep``, ``abort_frame``,
-                                                     ``abort_traffic``
-Not run, reads the table's write port                ``write_sweep``, ``reset``
+                                                     ``abort_traffic``, ``abort_planes``,
+                                                     ``abort_resubmit``, ``abort_one_beat``,
+                                                     ``abort_queued``, ``one_beat_offer``
+Not run, reads the record push                       ``apb_abandon``, ``page_release``
+Not run, reads the table's write port                ``write_sweep``, ``reset``,
+                                                     ``write_meet``, ``wdata_held``
 Not run, reads the frame event and record push       ``meet_sweep``
-Not run, injects faults                              ``parity``
+Not run, reads the context port hand-overs           ``read_meet``
+Not run, injects faults                              ``parity``, ``statuses``, ``ctx_status``
 ===================================================  ===========================================
 
 4. Test plan
@@ -462,19 +469,22 @@ Test                  Checks                                                    
                       cycle is lost at any boundary (each loss is reported with its
                       two frames), and every record is pushed within 100 cycles of
                       TLAST
-``throughput_short``  Runs of 1 to 15 columns with every plane count, each followed back
-                      to back by a run of 4 to 8 frames of 16 to 40 columns with mixed
-                      plane counts, behind four long frames from an idle engine. Each
-                      pair of plane counts is sent in one-column frames ahead of three
-                      one-plane frames of 16 columns, and 60 random pairs of runs follow
-                      in a second stream. Jobs are submitted ahead and records popped,
-                      so the completion queue never fills. No cycle is lost before the
-                      first long frame of a run or between its frames. A short frame
-                      waits at most the estimator's cycles per job (12, 36 or 43) of the
-                      job ahead of the page before it, or of the two jobs ahead when
-                      that page is of a long frame, and one cycle more. Every frame is
-                      taken at one beat a cycle and every record is pushed within 100
-                      cycles of TLAST
+``throughput_short``  Two streams, each behind four frames of 16 to 40 columns from an
+                      idle engine. In the first, every ordered pair of plane counts is
+                      sent in two one-column frames, after a frame of 1 to 3 columns,
+                      ahead of three one-plane frames of 16 columns and three of 16 to
+                      40 columns with mixed plane counts. The second holds 60 runs of
+                      one to five frames of 1 to 15 columns, each followed back to back
+                      by 4 to 8 frames of 16 to 40 columns with mixed plane counts,
+                      about a third of them starting with three one-plane frames of 16
+                      columns. Jobs are submitted ahead and records popped, so the
+                      completion queue never fills. No cycle is lost before the first
+                      long frame of a run or between its frames. A short frame waits at
+                      most the estimator's cycles per job (12, 36 or 43) of the job
+                      ahead of the page before it, or of the two jobs ahead when that
+                      page is of a long frame, and one cycle more. Every frame is taken
+                      at one beat a cycle and every record is pushed within 100 cycles
+                      of TLAST
 ``long_after_short``  Two three-plane frames of 1 column and six one-plane frames of 16
                       columns on one context, all eight jobs submitted before the
                       frames. Then one to three frames of 1 to 4 columns of each plane
@@ -535,19 +545,22 @@ Test                  Checks                                                    
                       outer levels at -128 and +127, pages drifted by 2 or 24 steps
 ``abort_one_beat``    One-beat frame of the offered job whose beat arrives in the abort
                       cycle, followed by a job whose frame must be matched
-``one_beat_offer``    One-beat frame of the only outstanding job, sent after its submit,
-                      waiting for its submit, or taken in the abort cycle so that its
-                      job ends ``ABORTED``. In a fourth case the beat waits behind the
-                      pages of two short jobs when the abort comes, so its job is taken
-                      without a frame and the beat is discarded with ``UNKNOWN_FRAME``.
-                      The next frame follows with no gap, and its job is submitted 40 to
-                      60 cycles later. ``s_axis_tready`` is low in every cycle after the
-                      beat (after the abort in the fourth case) up to the submit's
-                      access cycle, and the waiting frame is then taken within two
-                      cycles, at one beat a cycle, and counted for its job. Each case
-                      has jobs of fewer and of at least 16 columns on both sides, except
-                      the waiting beat of the fourth case, and the cases together have
-                      every pair of plane counts
+``one_beat_offer``    One-beat frame of the only outstanding job, sent after its submit
+                      or waiting for it, so that its job ends ``INPUT_ERROR``, or taken
+                      in the abort cycle so that its job ends ``ABORTED``. In a fourth
+                      case the beat waits behind the pages of two three-plane jobs of
+                      one column when the abort comes, so its job is taken without a
+                      frame and the beat is discarded with ``UNKNOWN_FRAME``. The next
+                      frame follows with no gap, and its job is submitted 40 to 60
+                      cycles later. ``s_axis_tready`` is watched in every cycle after
+                      the beat (after the abort in the fourth case) and must stay low up
+                      to the submit's access cycle. The waiting frame is then taken at
+                      one beat a cycle and counted for its job, within two cycles of
+                      that access, or in the fourth case in the cycle after the
+                      discarded beat, which is taken within two. Each case has jobs of
+                      fewer and of at least 16 columns on both sides, except the waiting
+                      beat of the fourth case, and the cases together have every pair of
+                      plane counts
 ``extreme_pages``     Pages of all ones, all zeros and all but a few cells of one
                       value at high error rates, with ``min_err`` set to one of the
                       page's own counts in half of the jobs (section 6)
@@ -579,8 +592,8 @@ Test                  Checks                                                    
                       least 16 columns follows a TLAST beat with no lost cycle whenever
                       the rule allows it, and never in the cycle after a one-beat frame.
                       Every page but that of a frame cut short is released 2, 6 or 14
-                      cycles after its take, or at its record push when that comes
-                      first. Pages complete behind a held page with none and with one
+                      cycles after its take, or in the cycle before its record push
+                      when that comes first. Pages complete behind a held page with none and with one
                       other waiting, and a frame of at least 16 columns meets two pages
                       waiting behind a held page. Aborts are placed in each cycle around
                       the take of the last frame let in, and every few cycles from the
@@ -595,6 +608,13 @@ Test                  Checks                                                    
                       of a frame cut short, is released 2, 6 or 14 cycles after its
                       take, or in the cycle before its record push when that comes
                       first
+``page_release``      Two three-plane jobs of one column ahead of a frame cut short and
+                      a complete frame of 16 columns, both of jobs of at least 16
+                      columns, for every pair of plane counts, with no lookup and the
+                      completion queue never full. A cut-short record is pushed at most
+                      3 cycles after the record before it, and a complete one within its
+                      estimator's cycles per job (12, 36 or 43), whenever its TLAST beat
+                      came at least 3 cycles before the push before it
 ====================  ==================================================================  ======
 
 Every test also checks every lookup response, every context write of the
@@ -720,15 +740,17 @@ File                     Points                                  Reason
 =======================  ======================================  ==================================================
 
 The figures of the current sources are given in the table below. They were
-measured with ``make test`` and ``make coverage`` in a run of ``.ci/run`` on
-a clean clone of commit ``9266380``.
+measured with ``make test-trk`` and ``make coverage-trk`` on commit
+``7dd37eb``, with the two page slots of the input unit. The 38 cover points
+are those of section 4.2, 25 of ``nyl_trk_tb_cover`` and 13 of the
+checkers.
 
 ==============================================  ================  ============
 Figure                                          Result            Target
 ==============================================  ================  ============
-Lines of ``rtl/nyl_trk.f``, checkers excluded   99.7 % (314/315)  >= 90 %
-Branches                                        99.6 % (443/445)  >= 90 %
-Cover points of the testbench and checkers      35 of 35          All
+Lines of ``rtl/nyl_trk.f``, checkers excluded   99.7 % (319/320)  >= 90 %
+Branches                                        99.6 % (447/449)  >= 90 %
+Cover points of the testbench and checkers      38 of 38          All
 Points excluded                                 9
 ==============================================  ================  ============
 
@@ -736,8 +758,8 @@ The two points not hit are the saturating arms of ``sat_est`` in
 ``nyl_trk_est``, because Verilator 5.052 never counts an ``if`` arm whose
 only statement is a ``return``. ``offset_limits`` forms the one-sided
 estimate from outer levels at -128 and +127 DAC steps with a ``max_step`` of
-16 or more. In its data the function's body is counted 6,911 times and
-the arm that falls through to the last ``return`` 419 times, so the
+16 or more. In its data the function's body is counted 6,482 times and
+the arm that falls through to the last ``return`` 424 times, so the
 other calls saturated. Which of the two arms each took is not recorded.
 
 The instrumentation makes the engine's builds and runs slower. Measured
@@ -1004,6 +1026,14 @@ A run of the whole table with the final tests, ``make mutants`` with
 29 decoder rows with ``M20`` waived, in 1,258 s of wall time and 4,250 s of
 CPU time. The unchanged copy passed every test that a row names, in every
 run.
+
+After the input unit gained its second page slot, ``make mutants-trk`` with
+``MUTANT_JOBS=2`` at commit ``7dd37eb`` killed all 30 engine rows again with
+the tests of the table below, in 1,243 s of wall time and 1,894 s of CPU
+time without an object cache. The old text of every engine row is still on
+exactly one line of its file, but the rows of ``nyl_trk_hist``,
+``nyl_trk_est`` and ``nyl_trk_est_side`` now lie 1 to 11 lines below their
+drawn line numbers, and the runner applies each at the nearest match.
 
 =====  ======================  ========  ============  ==================  ==================
 Id     File                    Class     Operator      Test                Result

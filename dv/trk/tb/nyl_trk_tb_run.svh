@@ -9,7 +9,8 @@ function automatic bit port_test(string name);
   case (name)
     "smoke", "random_jobs", "back_to_back", "framing", "submit_refuse", "pop_empty",
     "no_context", "lookup_updates", "one_column", "throughput", "throughput_mix",
-    "throughput_short", "long_after_short", "latency", "gain_sweep":
+    "throughput_short", "long_after_short", "latency", "gain_sweep", "measure_pages",
+    "backpressure", "offset_limits", "extreme_pages", "extreme_levels", "tag_reuse":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -68,6 +69,7 @@ task automatic run_test(nyl_trk_env env);
     "tag_reuse":     test_tag_reuse(env);
     "page_slots":    test_page_slots(env);
     "cut_release":   test_cut_release(env);
+    "page_release":  test_page_release(env);
     default: begin
       fail($sformatf("unknown test %s", env.test_name));
       return;
