@@ -314,7 +314,7 @@ fails, or a weakness found in review, with its reason.
 | Hard-read tracking of pages with 90 % ones misses its target | With 90 % ones at a raw error rate of 1e-3, the 10 side of the hard level expects about 3.3 errors at the optimum, below the minimum count of 4. With the one-sided rule as first written, 6 % of contexts stayed within 0.1 sigma on all 12 pages, because about one page in nine was taken as one-sided on noise. Requiring the missing side to be significant at twice the minimum count (algorithm specification, section 5.4) raised this to 80 % (worst 0.165 sigma), with the other tracking figures unchanged. The rest comes from the pages whose 10 side just reaches the minimum count, which bias the context-sigma estimate. Three-plane reads of the same pages meet the target. |
 | Tracking engine gate-level runs cover the port-level tests only | `make gls-trk` passes on commit `52ec1d8`. The Verilator runs take the runs of the engine's list that read no internal signal and inject no fault. The abort and context write sweeps, `meet_sweep`, `abort_traffic`, `one_beat_offer`, `reset` and `parity` cannot run on a netlist, because they read internal signals, judge aborts or inject faults (Nylon-LDPC Read-Threshold Tracking Engine Verification, section 3.6, lists them). Lookups on the netlist are checked against the order of the offsets each context took, not against the cycle a write landed. The runs are zero-delay, on the netlist of `make synth-trk` of commit `db0a4aa` (39,565 cells), whose engine logic is the current one. |
 | Tracking engine proofs assume parts of the neighbouring units | The job order proof of `nyl_trk_regs` takes the record's tag and context from the head job, as the decoder's job queue proof does, so the estimator's own part rests on the `a_push_in_order` assertion in simulation. A held APB context write is proven to wait only for the estimator's hold of its context, not to land within a bound, and the lookup wait is proven as a count of reads that took the port. |
-| Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with +771.6 ps of setup slack at WC under the current constraints, to the forwarding register of the context unit, after `make synth-trk` on `521fe43`). |
+| Tracking engine weaknesses found in review | The lookup address reaches the table macros from the port through the read arbitration without a flop (it meets timing with +771.6 ps of setup slack at WC under the current constraints, to the forwarding register of the context unit, after `make synth-trk` on `521fe43`). The page release of the estimator is combinational from the abort cycle, so an `ABORT` write reaches the page slots and `s_axis_tready` of the input unit from `psel` and `penable` in one cycle; in the layout on `7dd37eb` this path from `psel` misses by 0.5 ps at WC, one of the port timing misses above. Of the input unit's checker, the first term of `a_slots_packed` restates the assignment of `hist_est_page_valid`, the term of `a_long_frame_gap` for a release in the TLAST cycle was not reached in the runs of a review probe, no cover point marks a release meeting a close, an abort or a TLAST, and no assertion ties the release to the side unit's last read of the slot (the scoreboard caught an early release in every test a probe ran). |
 | Top-level share of the decoder's reset path not timed | Reset assertion is timed inside each unit, from the unit's `rst_n` at 0.25 P to the block's outputs. The part before it, from the block's `rst_n` (0.10 P) through the synchronizer's clear and the top-level distribution to the units' pins, is a budget of 0.15 P, because the decoder's top is not laid out. The engine is laid out whole, and its layout (`make pnr-trk` on `7dd37eb`) meets its whole path, from `rst_n` at 0.10 P through the synchronizer's clear to its 47 output bits, by +88.0 ps at WC and +497.1 ps at BC. |
 | Ports timed against an estimate until the routed check | Up to routing, the flow's repairs time the ports of a design against the one estimate of its clock tree's insertion delay in the constraint file, at both corners. The estimate comes from the BC tree of an earlier layout where there was one, and is otherwise scaled from the design's size. In the nine routed designs the measured WC midpoints lie from 13 ps below to 120 ps above their estimates (`nyl_banks` and `nyl_trk_top`), and the BC midpoints from 83 ps below to 13 ps above. Where the WC midpoint lies above the estimate, the repairs see input setup at WC with that much more slack than the routed check gives it and input hold at WC with that much less, so they can put hold buffers on inputs that lengthen their setup paths. Where the BC midpoint lies below the estimate, they see input hold at BC with that much more slack. Input timing is therefore judged only by the routed check after a whole layout. The eight decoder units passed it, and the engine failed it (see above). The tree's minimum comes from the timer's early analysis and its maximum from the late analysis, and the check compares the clock figures of the summary with each other without reading the latency report again. |
 | Assembly requirements of the unit budgets not checked | The unit budgets compose only if the block's clock distribution lines up the midpoints of the units' trees at each corner, within the wire allowance of 0.05 P for setup and the 20 ps of input hold allowance at BC, and if the wire between two units fits that allowance. No run assembles the routed units, so neither is checked. |
