@@ -406,8 +406,12 @@ Not run, reads the table's write port                ``write_sweep``, ``reset``,
                                                      ``write_meet``, ``wdata_held``
 Not run, reads the frame event and record push       ``meet_sweep``
 Not run, reads the context port hand-overs           ``read_meet``
+Not run, reads the page takes and releases           ``page_slots``, ``cut_release``
 Not run, injects faults                              ``parity``, ``statuses``, ``ctx_status``
 ===================================================  ===========================================
+
+``long_after_cut`` builds on the netlist but is left out of the netlist runs,
+because it is listed as known on the RTL.
 
 4. Test plan
 ============
