@@ -1123,12 +1123,11 @@ faults on saturation.
 6.5 Run time
 ------------
 
-The engine's mutant builds compile their C++ without optimization
-(``TRK_OPT``), because each rebuilds the minimal testbench and its tests
-run for a few seconds. Built at ``-O2``, the minimal testbench takes about
-450 s of CPU time and a fault that changes the generated C++ of many files
-costs nearly as much again, while at ``-O0`` the build takes about 80 s and
-the tests run about seven times longer. ``make mutants-trk MUTANT_JOBS=8``
+The engine's test and mutant builds compile their C++ without
+optimization (``TRK_OPT``), because the tests run for a few seconds while
+Verilator inlines every test task into one coroutine of about 100,000 lines.
+GCC compiles that function in 46 s at ``-O0`` and takes several minutes at
+``-O2``, and the tests run about seven times longer without optimization. ``make mutants-trk MUTANT_JOBS=8``
 on commit ``4f249ce`` from an empty object cache, beside a layout on six
 threads, took 402 s of wall time and 873 s of CPU time, with every mutant
 killed. The unchanged copy with its six tests took 241 s, and the longest

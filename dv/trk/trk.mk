@@ -26,10 +26,11 @@ minimal_TRK   :=
 # The runner looks for a binary named Vnyl_tb in each configuration folder
 TRK_SIM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --top-module nyl_trk_tb
 
-# C++ optimization. A build whose runs are a few seconds long, such as a
-# mutant's, compiles faster at -O0: the minimal build takes about 80 s of CPU
-# time instead of 450 s, and its runs take about seven times longer.
-TRK_OPT       := -CFLAGS -O2
+# C++ optimization. Verilator inlines the test tasks into one coroutine of
+# about 100,000 lines, which GCC compiles in 46 s at -O0 and in many minutes
+# at -O2. The runs are a few seconds long and take about seven times longer
+# without optimization, so the builds are not optimized.
+TRK_OPT       := -CFLAGS -O0
 
 # The test builds carry line, branch and cover points beside the assertions,
 # so one pass of the list gives the results of make test-trk and the data of

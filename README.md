@@ -98,7 +98,9 @@ without running anything again. In `make test` the three top-level builds
 start first. Verilator only writes their C++, which make compiles in its own
 job slots, and each top-level run takes a job slot as well, so the runs start
 as soon as the builds are done and share the cores with the unit and engine
-tests. Only the per-cycle code of these builds is optimized (`-O2`). The
+tests. Only the per-cycle code of the decoder's builds is optimized (`-O2`),
+and the engine's builds are not optimized (`TRK_OPT`), because its tests are
+short and its test tasks compile into one very large function. The
 builds of one CI run share an object cache in `build/ccache`, and `make
 mutants` builds with the flags of the test builds through it, so the
 unchanged copy of each testbench compiles nothing and a mutant recompiles
