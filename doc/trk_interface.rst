@@ -428,7 +428,8 @@ A frame cut short, of a job of at least 16 columns, between shorter frames
 and such a run is the exception. Its page takes a page slot without counts,
 so up to 11 cycles can be lost between the first two complete frames of the
 run behind it, and up to 23 when jobs wait 12 cycles each. The frame after
-the cut frame itself can wait up to 14 cycles.
+the cut frame itself can wait up to 14 cycles, and a frame behind two or more
+cut frames in a row as long as a shorter frame can.
 
 A completion record becomes visible at ``CPL_HEAD0`` at most 100 cycles after
 the TLAST beat of its frame is taken, when the completion queue has room.
