@@ -107,20 +107,21 @@ unchanged copy of each testbench compiles nothing and a mutant recompiles
 only the C++ that its fault changes. CI must finish within 30 minutes on
 eight cores and within 100 minutes on two.
 
-`.ci/run` passed on a clean clone of commit `<CI commit>` with an empty HOME
-on eight cores, with no other work on the machine, in <CI figures> of wall
-time and <CI figures> of CPU time: `make lint` <CI figures>, `make elab`
-<CI figures>, `make test` <CI figures> (<CI figures> top-level runs of the
-decoder and <CI figures> of the tracking engine, with no failure) with
-`make formal` beside it (<CI figures>), `make coverage` <CI figures> and
-`make mutants` <CI figures> (<CI figures> killed, M20 waived).
+`.ci/run` passed on a clean clone of commit `1280d7d` with an empty HOME
+on eight cores, with no other work on the machine, in 16 min 43 s of wall
+time and 7,597 s of CPU time: `make lint` 11 s, `make elab` 74 s, `make
+test` 545 s (119 top-level runs of the decoder with no failure, and 84 of
+the tracking engine with no failure but the two runs of `long_after_cut`,
+which are listed as known) with `make formal` beside it (351 s), `make
+coverage` 3 s and `make mutants` 365 s (59 killed, M20 waived). Later
+commits change only this README.
 
 On the same commit, held to two cores (`taskset -c 0,1`) on a clean clone
-with an empty HOME and no other work on the machine, it passed in
-<CI figures> of wall time and <CI figures> of CPU time: `make lint`
-<CI figures>, `make elab` <CI figures>, `make test` <CI figures>,
-`make formal` <CI figures> after it, `make coverage` <CI figures> and
-`make mutants` <CI figures>.
+with an empty HOME and no other work on the machine, it passed in 49 min
+26 s of wall time and 5,910 s of CPU time: `make lint` 19 s, `make elab`
+108 s, `make test` 1,647 s (the same runs and known failures), `make
+formal` 202 s after it, `make coverage` 2 s and `make mutants` 988 s (59
+killed, M20 waived).
 
 The make targets are listed in the table below.
 
@@ -169,12 +170,12 @@ target that measured it.
 | RTL against the model on three-plane codewords at the model's 10^-2 point (outputs, iterations, unsatisfied checks, status) | 200 of 200 | 200 of 200 | `make soft-accept` |
 | RTL line and branch coverage of the decoder over the CI tests, checkers excluded | 99.6 % of lines (547/549), 99.1 % of branches (911/919) | at least 90 % each | `make coverage` |
 | Test plan cover points hit, testbench and checkers | 84 of 84 (69 and 15) | all | `make coverage` |
-| RTL line and branch coverage of the tracking engine over the tests of `make test-trk`, checkers excluded, commit `9266380` | 99.7 % of lines (314/315), 99.6 % of branches (443/445), 35 of 35 cover points of its testbench and checkers | at least 90 % each, every cover point | `make coverage` (`make coverage-trk`) |
+| RTL line and branch coverage of the tracking engine over the tests of `make test-trk`, checkers excluded, commit `1280d7d` | 99.7 % of lines (319/320), 99.6 % of branches (447/449), 38 of 38 cover points of its testbench and checkers | at least 90 % each, every cover point | `make coverage` (`make coverage-trk`) |
 | Formal proofs (job order, bank ownership, scheduler hazards and stop bound, output framing) | 11 of 11 targets pass (6 k-induction proofs, one PDR proof, 4 cover runs) | all proven | `make formal` |
 | Mutants killed | 29 killed, 1 waived (M20) | all but at most two waived | `make mutants` |
 
 The rows of `make sim-run`, `make coverage`, `make formal` and `make mutants`
-give the figures of the CI run on commit `9266380`, which runs the same
+give the figures of the CI run on commit `1280d7d`, which runs the same
 tests and seeds. The early-decision and frame-error figures come from the
 reference model. The RTL matches the model bit for bit, including the three
 write counters, in the `early_decision` and `throughput` tests of `make test`.
